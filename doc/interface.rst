@@ -1,0 +1,645 @@
+Pecos-TIADC interface specification
+===================================
+
+Pecos-TIADC sits behind a 16-way time-interleaved 12-bit ADC running at
+5.76 GS/s. Every 360 MHz clock it takes the sixteen sub-ADC samples of one
+cycle, corrects each lane for offset, gain and sampling skew, and hands on
+sixteen 14-bit samples after a fixed latency. A host programs it over APB4.
+This document specifies everything seen at the ports and in the registers.
+The calibration algorithm that writes the coefficients in TRACK mode is
+specified in the companion document *Pecos-TIADC calibration algorithm*.
+
+Conventions
+-----------
+
+There is one clock, ``clk``, and every input and output is synchronous to it.
+We number clock cycles. The value of a signal "in cycle c" is the value it has
+during cycle c, which the rising edge at the end of cycle c samples. A register
+"loaded at the end of cycle c" shows its new value from cycle c+1.
+
+Sample ``m`` of the converter stream is lane ``k = m mod 16`` of input word
+``n = m div 16``. Lane 0 is the earliest sample of a word.
+
+An APB transfer "completes in cycle a" when PSEL, PENABLE and PREADY are all
+high in cycle a. A write takes effect at the end of that cycle.
+
+``>>>`` is an arithmetic shift right, which rounds towards minus infinity.
+``sat(v, lo, hi)`` clamps v to the range lo..hi.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 360 MHz clock, period 2,778 ps
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset of the whole block, active low
+   * - ``adc_valid``
+     - in
+     - 1
+     - The word on ``adc_data`` is valid; low while the sub-ADC array
+       re-locks
+   * - ``adc_data``
+     - in
+     - 192
+     - Lane k in bits ``12k+11:12k``, two's complement
+   * - ``out_valid``
+     - out
+     - 1
+     - ``adc_valid`` delayed by the latency
+   * - ``out_data``
+     - out
+     - 224
+     - Lane k in bits ``14k+13:14k``, two's complement, LSB 1/4 input LSB;
+       zero whenever ``out_valid`` is low
+   * - ``rx_window``
+     - in
+     - 1
+     - High while the TDD receive window is open
+   * - ``agc_step``
+     - in
+     - 1
+     - One-cycle strobe when the AGC changes the front-end gain
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, active high
+   * - ``paddr``
+     - in
+     - 12
+     - APB byte address; bits 1:0 are ignored
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB write byte strobes; ignored on reads
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored; every access is served the same way
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data, valid in the completing cycle of a read; zero otherwise
+   * - ``pready``
+     - out
+     - 1
+     - APB ready; low outside the access phase
+   * - ``pslverr``
+     - out
+     - 1
+     - APB error; high only in the completing cycle of a failed transfer
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Bits
+     - LSB
+     - Range
+   * - Input sample ``x``
+     - 12, signed
+     - 1 LSB
+     - -2048..2047; -2048 and 2047 count as raw clip codes
+   * - Output sample ``y``
+     - 14, signed
+     - 1/4 LSB
+     - -8192..8191, saturating
+   * - Offset coefficient ``o``
+     - 13, signed
+     - 2^-6 LSB
+     - -4096..4095 (±64 LSB); the specified range is ±32 LSB
+   * - Gain coefficient ``g``
+     - 12, signed
+     - 2^-16
+     - -2048..2047 (±3.1%); the lane applies ``1 + g``
+   * - Skew coefficient ``t``
+     - 12, signed
+     - K × 2^-18 Ts
+     - -2048..2047 (about ±1.36 ps); ``K`` is the differentiator gain below
+   * - Statistics tap ``s``
+     - 13, signed
+     - 1/2 LSB
+     - -4095..4095
+
+Ts is the converter's sample period, 1/5.76 GHz = 173.6 ps, so one skew LSB is
+about 0.66 fs. The coefficient ranges cover the specified correction range of
+±32 LSB offset, ±3% gain and ±1 ps skew with margin at both ends.
+
+Correction path
+---------------
+
+Each lane applies the gain first and the offset after it, then removes the
+skew error with the derivative of the gain-corrected stream. For lane k of
+input word n, with ``x`` the input sample (forced to zero in a word whose
+``adc_valid`` is low) and ``o``, ``g``, ``t`` the lane's applied coefficients:
+
+.. code-block:: text
+
+   ga = g >>> 1                                   11 bits, LSB 2^-15
+   u  = ((x * (32768 + ga)) >>> 9) - o            19 bits, LSB 2^-6 LSB
+   r  = (u + 128) >>> 8                           11 bits, LSB 4 LSB
+
+   d  = sum over j = 1..8 of h_j * (r[m+j] - r[m-j])       21 bits
+   h  = 247, -111, 62, -36, 20, -10, 4, -1                  (h_1 .. h_8)
+   dr = (d + 128) >>> 8                           13 bits
+
+   ta = t >>> 1                                   11 bits, LSB 2^-17 Ts
+   a  = (u * 512) - (ta * dr) + 4096
+   y  = sat(a >>> 13, -8192, 8191)                14 bits, LSB 1/4 LSB
+
+Here ``m = 16n + k`` and ``r[m]`` is the rounded ``u`` of stream sample m,
+whatever word it belongs to. The differentiator of lanes 8 to 15 reaches into
+the next input word and that of lanes 0 to 7 into the previous one. Every
+intermediate value fits its width, so no other rounding or wrap takes place.
+
+The differentiator is antisymmetric, so its phase is exactly 90 degrees. Its
+gain ``|D(w)| / w`` over 0.02 to 0.40 fs stays within ±0.73% of its mean, and
+after the shift by 8 that mean is K = 0.99898. One skew LSB therefore moves a
+lane's corrected sampling instant by K × 2^-18 Ts. The loop learns ``t`` through the
+same path, so K only matters to a host that loads skew values computed from a
+measured delay.
+
+The lanes apply gain and skew on grids one bit coarser than the bank holds.
+A lane-to-lane difference in the discarded bit moves an image by less than
+2^-16 (gain) and 2^-17 Ts times the signal's angular frequency (skew), both
+below -90 dBc.
+
+Invalid words. ``x`` is forced to zero in a word whose ``adc_valid`` is low,
+and the output word is zero with ``out_valid`` low. The neighbours of such a
+word still see its ``r = (-o + 128) >>> 8`` in their differentiator. Software
+that needs clean output after a gap discards the word on each side.
+
+Latency. A word presented in cycle c appears on ``out_data`` in cycle c+7,
+with ``out_valid`` equal to ``adc_valid`` of cycle c. The latency is the same
+in every mode and never changes while the block runs.
+
+Statistics tap. The calibration side sees each output word reduced to
+``s = sat((y + 1) >>> 1, -4095, 4095)``, together with a flag that is set
+when any lane of the input word held a raw clip code and the word was valid.
+
+Bypass. In BYPASS the lanes use ``o = g = t = 0`` and the output is exactly
+``4x``.
+
+Coefficient bank
+----------------
+
+The bank holds two copies of the 48 coefficients, shadow and active. The
+correction path reads only the active copy. The host (in FOREGROUND) and the
+calibration loop (in TRACK) write only the shadow copy, and a commit copies
+all 48 shadow values into the active copy.
+
+Commit timing. Suppose a commit is requested by a COMMIT command that
+completes in cycle a. The active offsets and gains are loaded at the end of
+cycle a+1, and the active skews at the end of cycle a+5, so that every input
+word is corrected with exactly one set:
+
+* output words in cycles up to a+7 (input words up to a) use the old set;
+* output words from cycle a+8 (input words from a+1) use the new set;
+* all sixteen lanes switch between the same two output words.
+
+The differentiator reads its neighbours across the switch. Lanes 0 to 7 of
+the first new output word take ``r`` of input word a, which was formed with
+the old offset and gain, and lanes 8 to 15 of the last old word take ``r`` of
+input word a+1, formed with the new ones. The calibration side never captures
+these words.
+
+Commit window. From cycle a+1 to cycle a+5 the commit is in flight and
+``STATUS.COMMIT_BUSY`` reads 1. A write to a SHADOW register, to CMD or to
+MODE_REQ whose access phase falls in the window is held with PREADY low and
+completes in cycle a+6 at the earliest. This keeps the shadow bank unchanged
+until the delayed skew copy has been made. ACTIVE_OFFSET and ACTIVE_GAIN read
+the new values from cycle a+2 and ACTIVE_SKEW from cycle a+6.
+
+The loop's own commits in TRACK follow the same timing, with the commit
+counted from the cycle in which the loop's commit request takes effect (see
+the calibration algorithm).
+
+Shadow reload. The shadow copy is loaded from the active copy in one cycle
+when the mode in force enters or leaves FOREGROUND, on a soft reset and on a
+restore mismatch, so uncommitted values never reach a later commit. A reload
+never happens during a commit window, because every request that causes one
+is held or deferred until the window has ended.
+
+Modes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Value
+     - Correction
+     - Loops
+     - Host writes to the shadow bank
+   * - FREEZE
+     - 0
+     - active bank
+     - all frozen
+     - refused
+   * - TRACK
+     - 1
+     - active bank
+     - enabled loops learn
+     - refused
+   * - BYPASS
+     - 2
+     - zero coefficients, same latency
+     - all frozen
+     - refused
+   * - FOREGROUND
+     - 3
+     - active bank
+     - all frozen
+     - allowed, with COMMIT and RESTORE
+
+The block comes out of reset in FREEZE. The host writes the wanted mode to
+MODE_REQ, and the mode in force (``STATUS.MODE``) follows at the next safe
+point. If MODE_REQ is written in a transfer that completes in cycle a, the
+mode in force changes at the end of cycle a+1, or, if cycle a+1 is blocked,
+at the end of the first unblocked cycle after it. A cycle is blocked while a
+commit window, a restore check or a loop update in its compute or commit step
+is in flight. ``STATUS.MODE_PENDING`` reads 1 while MODE_REQ differs from the
+mode in force. An accumulation in progress when TRACK is left is discarded.
+
+If the mode in force changes to or from BYPASS at the end of cycle b-1, output
+words up to cycle b+5 are corrected in the old way and output words from
+cycle b+6 in the new way, on all lanes at once. The coefficient values stored
+in the bank are not changed by BYPASS, and the ACTIVE registers keep showing
+them.
+
+Resets
+------
+
+``rst_n`` resets the whole block synchronously. It must be held low for at
+least 8 cycles. In every cycle in which ``rst_n`` is low, PREADY is low, so no
+APB transfer completes and nothing is written. A transfer that is in progress
+when ``rst_n`` falls is abandoned, and the requester must start it again. From
+the cycle after the first rising edge that samples ``rst_n`` low, ``out_valid``,
+``out_data`` and ``irq`` are zero. After the reset both coefficient copies are
+zero, the mode in force is FREEZE and every register holds its reset value.
+The correction pipeline is flushed with zero samples while ``rst_n`` is low,
+so the first output words after reset do not depend on what came before.
+
+If ``rst_n`` is high in cycle r and low in cycle r-1, cycle r is the first
+cycle after reset. An APB transfer whose setup phase is in cycle r completes
+in cycle r+1 with no wait state, like any other. A word presented in cycle r
+appears at the output in cycle r+7.
+
+The soft reset (CMD.SOFT_RESET) clears the calibration state: capture,
+statistics, lane means, loop gear counts, monitors, health registers,
+UPDATE_COUNT, WINDOW_COUNT, the snapshot lock and SNAP_VALID. It leaves the
+coefficients in the active bank, the configuration registers, MODE_REQ, the
+mode in force, IRQ_STATUS, IRQ_ENABLE and the correction path untouched, and
+reloads the shadow copy from the active copy. If the CMD write completes in
+cycle a, the soft reset acts at the end of cycle a+1. A transfer whose setup
+phase is in cycle a+1 completes in cycle a+2 with no wait state and sees the
+cleared state. Like every CMD write, a soft reset is held while a commit
+window or a restore check is in flight, so it cannot split a commit.
+
+APB transfers
+-------------
+
+Every transfer completes with no wait state except in these cases, where
+PREADY stays low until the condition has cleared:
+
+* a write to a SHADOW register, CMD or MODE_REQ while a commit window or a
+  restore check is in flight;
+* a read of a SHADOW or ACTIVE register while a CRC walk (snapshot or restore)
+  or the loop engine is reading the bank.
+
+A transfer fails with PSLVERR high in its completing cycle, and changes
+nothing, when it
+
+* reads or writes an address that is not in the register map;
+* writes a read-only register;
+* writes a SHADOW register outside FOREGROUND;
+* writes CMD with more than one bit set;
+* writes CMD.COMMIT or CMD.RESTORE outside FOREGROUND or while the snapshot
+  lock is held;
+* writes CMD.SNAPSHOT while the snapshot lock is held;
+* writes UPDATE_CFG so that LOG_WINDOWS would leave the range 12..16.
+
+PRDATA is zero in a failed transfer. The mode checks use the mode in force in
+the completing cycle. A write to a read-write register with some PSTRB bits
+low changes only the strobed bytes. Bits that a register does not define read
+as zero and ignore writes.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x54494301
+   * - 0x004
+     - MODE_REQ
+     - RW
+     - [1:0] requested mode, reset 0 (FREEZE)
+   * - 0x008
+     - STATUS
+     - RO
+     - [1:0] MODE in force, [2] COMMIT_BUSY, [3] UPDATE_BUSY, [4] SNAP_LOCK,
+       [5] SNAP_VALID, [6] RESTORE_BUSY, [7] MODE_PENDING
+   * - 0x00C
+     - CMD
+     - WO
+     - [0] COMMIT, [1] SOFT_RESET, [2] SNAPSHOT, [3] RELEASE, [4] RESTORE;
+       reads 0
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - [2:0] CONVERGED per loop, [6:4] DIVERGED per loop, [8] RESTORE_ERROR,
+       [9] STARVED, [10] UPDATE_DONE
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - Same bits as IRQ_STATUS, reset 0
+   * - 0x018
+     - SNAP_CRC
+     - RO
+     - CRC of the active bank taken by the last SNAPSHOT, reset 0
+   * - 0x01C
+     - RESTORE_CRC
+     - RW
+     - Expected CRC for RESTORE, reset 0
+   * - 0x020
+     - UPDATE_CFG
+     - RW
+     - [3:0] LOG_WINDOWS (12..16, reset 12), [10:8] LOOP_ENABLE (reset 7)
+   * - 0x024
+     - OFFSET_STEP
+     - RW
+     - [4:0] SHIFT_START (reset 2), [12:8] SHIFT_FINAL (reset 5),
+       [23:16] GEAR_UPDATES (reset 8), [28:24] LEAK_SHIFT (reset 0)
+   * - 0x028
+     - GAIN_STEP
+     - RW
+     - As OFFSET_STEP
+   * - 0x02C
+     - SKEW_STEP
+     - RW
+     - As OFFSET_STEP
+   * - 0x030
+     - OFFSET_STEP_MAX
+     - RW
+     - [15:0] largest step in coefficient LSBs, reset 256
+   * - 0x034
+     - GAIN_STEP_MAX
+     - RW
+     - As OFFSET_STEP_MAX
+   * - 0x038
+     - SKEW_STEP_MAX
+     - RW
+     - As OFFSET_STEP_MAX
+   * - 0x040
+     - QUAL_LEVEL
+     - RW
+     - [11:0] statistics level in input LSB, reset 1920
+   * - 0x044
+     - POWER_FLOOR
+     - RW
+     - [23:0] low-power floor, reset 4096
+   * - 0x048
+     - CLIP_CFG
+     - RW
+     - [4:0] CLIP_SHIFT, reset 3
+   * - 0x04C
+     - FREEZE_CFG
+     - RW
+     - [4:0] SPREAD_SHIFT (reset 3), [12:8] NYQUIST_SHIFT (reset 6),
+       [20:16] DC_SHIFT (reset 6)
+   * - 0x050
+     - HOLDOFF
+     - RW
+     - [15:0] AGC_HOLDOFF clocks (reset 256), [31:16] RX_HOLDOFF clocks
+       (reset 256)
+   * - 0x054
+     - STARVE_LIMIT
+     - RW
+     - [23:0] in units of 1,024 clocks, reset 2048
+   * - 0x058
+     - CONV_CFG
+     - RW
+     - [15:0] THRESHOLD (reset 2), [23:16] COUNT (reset 4)
+   * - 0x05C
+     - DIV_CFG
+     - RW
+     - [15:0] THRESHOLD (reset 256), [23:16] COUNT (reset 8)
+   * - 0x060
+     - HEALTH_OFFSET
+     - RO
+     - [0] LEARNED, [4:1] REASON, [5] CONVERGED, [6] DIVERGED, [7] CLAMPED,
+       [15:8] UPDATES (saturating), [31:16] LAST_STEP; reset 0
+   * - 0x064
+     - HEALTH_GAIN
+     - RO
+     - As HEALTH_OFFSET
+   * - 0x068
+     - HEALTH_SKEW
+     - RO
+     - As HEALTH_OFFSET
+   * - 0x070
+     - UPDATE_COUNT
+     - RO
+     - Updates completed since reset, wrapping, reset 0
+   * - 0x074
+     - WINDOW_COUNT
+     - RO
+     - Qualified windows in the accumulation in progress, reset 0
+   * - 0x078
+     - GEAR
+     - RO
+     - [4:0] offset, [12:8] gain, [20:16] skew gear count, reset 0
+   * - 0x100 + 4k
+     - SHADOW_OFFSET[k]
+     - RW
+     - Shadow offset of lane k, 13 bits
+   * - 0x140 + 4k
+     - SHADOW_GAIN[k]
+     - RW
+     - Shadow gain of lane k, 12 bits
+   * - 0x180 + 4k
+     - SHADOW_SKEW[k]
+     - RW
+     - Shadow skew of lane k, 12 bits
+   * - 0x200 + 4k
+     - ACTIVE_OFFSET[k]
+     - RO
+     - Active offset of lane k
+   * - 0x240 + 4k
+     - ACTIVE_GAIN[k]
+     - RO
+     - Active gain of lane k
+   * - 0x280 + 4k
+     - ACTIVE_SKEW[k]
+     - RO
+     - Active skew of lane k
+
+Every other offset below 0x1000 is unmapped. The meaning of the calibration
+fields (steps, gears, thresholds, hold-offs, health reasons) is given in the
+calibration algorithm.
+
+Coefficient registers read their field sign-extended to 32 bits. A write
+merges the strobed bytes of PWDATA into the sign-extended current value and
+stores the low 13 or 12 bits of the result, so a write of -5 as 0xFFFFFFFB
+stores -5 and bits above the field are ignored.
+
+REASON codes of the health registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 0
+     - learned
+   * - 1
+     - loop disabled in LOOP_ENABLE
+   * - 2
+     - mode in force is not TRACK
+   * - 3
+     - low power
+   * - 4
+     - clipping
+   * - 5
+     - tone near k·fs/16 seen by the offset test
+   * - 6
+     - spread of the lane powers (tone near k·fs/32)
+   * - 7
+     - near fs/2
+   * - 8
+     - near DC
+   * - 9
+     - commit held by the snapshot lock
+
+Commands
+--------
+
+CMD is written with exactly one bit set. A write of zero does nothing and
+completes without error.
+
+COMMIT copies the shadow bank into the active bank with the timing of the
+coefficient bank section. It is allowed only in FOREGROUND without the
+snapshot lock.
+
+SOFT_RESET is described under Resets. It is allowed in every mode.
+
+SNAPSHOT takes a consistent copy of the active bank for the host. It is
+allowed in every mode while the lock is not held. If the write completes in
+cycle a, ``STATUS.SNAP_LOCK`` reads 1 from cycle a+2, and from then on the
+loop cannot commit. The block walks the 48 active coefficients, one per cycle,
+and computes their CRC. SNAP_CRC is loaded and ``STATUS.SNAP_VALID`` is set no
+later than cycle a+52. The host then reads the ACTIVE registers and SNAP_CRC
+at leisure and writes RELEASE. Statistics keep accumulating while the lock is
+held, and an update that completes meanwhile writes the shadow bank and waits
+with its commit until the release.
+
+RELEASE clears the snapshot lock and SNAP_VALID at the end of cycle a+1. It is
+allowed in every mode and does nothing without a lock.
+
+RESTORE commits a set that the host has loaded into the shadow bank, but only
+if its CRC equals RESTORE_CRC. It is allowed only in FOREGROUND without the
+snapshot lock. If the write completes in cycle a, ``STATUS.RESTORE_BUSY``
+reads 1 from cycle a+1 to cycle a+49. The block reads the 48 shadow
+coefficients in cycles a+1 to a+48 and decides in cycle a+49. On a match the
+commit acts as if a COMMIT had completed in cycle a+48: the commit window runs
+from a+49 to a+53 and output words from cycle a+56 use the restored set. On a
+mismatch, IRQ_STATUS.RESTORE_ERROR is set and the shadow bank is reloaded from
+the active bank at the end of cycle a+49, and nothing else changes.
+
+The CRC is CRC-32 with the polynomial 0x04C11DB7, initial value 0xFFFFFFFF,
+no reflection and no final inversion. It is computed over 48 16-bit words,
+most significant bit first: the offsets of lanes 0 to 15, then the gains,
+then the skews, each sign-extended from its field to 16 bits. As an example,
+an all-zero bank gives the CRC of 96 zero bytes.
+
+Interrupt
+---------
+
+IRQ_STATUS bits are set by events of the calibration side and of RESTORE, and
+cleared by writing 1 to them. A bit that is set and cleared in the same cycle
+stays set. ``irq`` is a register: in cycle c+1 it is high exactly when
+``IRQ_STATUS & IRQ_ENABLE`` was non-zero in cycle c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - 0, 1, 2
+     - The offset, gain or skew loop's converged flag rose
+   * - 4, 5, 6
+     - The offset, gain or skew loop's diverged flag rose
+   * - 8
+     - A RESTORE found a CRC mismatch
+   * - 9
+     - No update completed within STARVE_LIMIT
+   * - 10
+     - An update completed
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - Shadow write against a commit window or restore check
+     - The write is held with PREADY low until the window and the check have
+       ended, then performed. The active bank only ever receives a set that
+       was committed.
+   * - COMMIT, SOFT_RESET, SNAPSHOT, RELEASE or RESTORE against a commit window
+       or restore check
+     - The CMD write is held until both have ended, then performed. A soft
+       reset therefore never splits a commit.
+   * - MODE_REQ against a commit window, restore check or loop update in its
+       compute or commit step
+     - The write is held during a commit window or restore check. Otherwise it
+       completes at once and the mode in force changes at the next safe
+       point, with the shadow reload, if any, at the same edge.
+   * - Loop commit against the snapshot lock
+     - The commit waits for RELEASE. The shadow bank keeps the loop's values
+       and no other update starts until the commit has been made.
+   * - COMMIT or RESTORE against the snapshot lock
+     - PSLVERR, nothing done.
+   * - SOFT_RESET against an accumulation or loop update in progress
+     - The accumulation and the update are discarded and the shadow bank is
+       reloaded from the active bank.
+   * - Coefficient read against a CRC walk or loop bank read
+     - The read is held until the bank's read port is free.
+   * - Calibration event and a W1C write to the same IRQ_STATUS bit
+     - The bit stays set.
+   * - APB access in the first cycle after ``rst_n`` or a soft reset
+     - Completes normally with no wait state and sees the reset values.

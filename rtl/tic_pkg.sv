@@ -1,0 +1,247 @@
+// Shared widths, number formats, register map and types
+
+package tic_pkg;
+
+  // Lanes and sample formats
+  localparam int unsigned NumLanes = 16;
+  localparam int unsigned LaneIdxWidth = 4;
+  localparam int unsigned SampleWidth = 12;
+  localparam int unsigned OutWidth = 14;
+  localparam int unsigned TapWidth = 13;
+  localparam int signed SampleMin = -2048;
+  localparam int signed SampleMax = 2047;
+  localparam int signed TapLimit = 4095;
+
+  // Coefficient fields as stored in the bank
+  localparam int unsigned OffsetWidth = 13;  // LSB 2^-6 input LSB
+  localparam int unsigned GainWidth = 12;  // LSB 2^-16
+  localparam int unsigned SkewWidth = 12;  // LSB 2^-18 Ts
+  localparam int unsigned CoefWidth = 13;  // widest field, used on shared buses
+  localparam int unsigned NumCoefs = 3 * NumLanes;
+
+  // Coefficients as applied by the lanes
+  localparam int unsigned GainApplyWidth = GainWidth - 1;  // g >>> 1, LSB 2^-15
+  localparam int unsigned SkewApplyWidth = SkewWidth - 1;  // t >>> 1, LSB 2^-17 Ts
+  localparam int unsigned GainUnityShift = 15;
+
+  // Correction pipeline
+  localparam int unsigned UFracBits = 6;  // u carries 2^-6 input LSB
+  localparam int unsigned UWidth = 19;
+  localparam int unsigned GainProductShift = GainUnityShift - UFracBits;  // 9
+  localparam int unsigned DiffRoundShift = 8;  // u to 4 input LSB
+  localparam int unsigned DiffInWidth = 11;
+  localparam int unsigned DiffTaps = 8;
+  localparam int unsigned DiffSumWidth = 21;
+  localparam int unsigned DerivShift = 8;
+  localparam int unsigned DerivWidth = 13;
+  localparam int unsigned SkewProductWidth = SkewApplyWidth + DerivWidth;
+  localparam int unsigned SkewAlignShift = 9;  // u to the product's 2^-15 LSB
+  localparam int unsigned OutRoundShift = 13;  // 2^-15 to 2^-2
+  localparam int unsigned AccWidth = UWidth + SkewAlignShift + 1;
+
+  // Differentiator taps h1..h8, antisymmetric about the centre sample
+  localparam int signed DiffTap[DiffTaps] = '{247, -111, 62, -36, 20, -10, 4, -1};
+
+  // Stage numbers, counting the input register as stage 0
+  localparam int unsigned StageGain = 1;
+  localparam int unsigned StageSkewProduct = 5;
+  localparam int unsigned SkewCommitDelay = StageSkewProduct - StageGain;  // 4
+  localparam int unsigned Latency = 7;
+
+  // Statistics engine
+  localparam int unsigned WindowSamples = NumLanes + 1;
+  localparam int unsigned WindowSpacingMin = 32;
+  localparam int unsigned LogWindowsMin = 12;
+  localparam int unsigned LogWindowsMax = 16;
+  localparam int unsigned MeanCyclesLog = 18;
+
+  // Modes
+  typedef enum logic [1:0] {
+    ModeFreeze     = 2'd0,
+    ModeTrack      = 2'd1,
+    ModeBypass     = 2'd2,
+    ModeForeground = 2'd3
+  } mode_e;
+
+  // Coefficient kinds, in bank order
+  typedef enum logic [1:0] {
+    CoefOffset = 2'd0,
+    CoefGain   = 2'd1,
+    CoefSkew   = 2'd2
+  } coef_kind_e;
+
+  // Loop order in health, gear and enable fields
+  typedef enum logic [1:0] {
+    LoopOffset = 2'd0,
+    LoopGain   = 2'd1,
+    LoopSkew   = 2'd2
+  } loop_e;
+  localparam int unsigned NumLoops = 3;
+
+  // Reasons a loop did not learn in the last update
+  typedef enum logic [3:0] {
+    ReasonLearned       = 4'd0,
+    ReasonDisabled      = 4'd1,
+    ReasonMode          = 4'd2,
+    ReasonLowPower      = 4'd3,
+    ReasonClipping      = 4'd4,
+    ReasonOffsetTone    = 4'd5,
+    ReasonSpread        = 4'd6,
+    ReasonNyquist       = 4'd7,
+    ReasonNearDc        = 4'd8,
+    ReasonSnapshotLock  = 4'd9
+  } reason_e;
+
+  // APB
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbDataWidth = 32;
+  localparam int unsigned ApbStrbWidth = ApbDataWidth / 8;
+
+  // Register offsets (byte addresses)
+  localparam logic [ApbAddrWidth-1:0] RegId = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] RegModeReq = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] RegStatus = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] RegCmd = 12'h00C;
+  localparam logic [ApbAddrWidth-1:0] RegIrqStatus = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] RegIrqEnable = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] RegSnapCrc = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] RegRestoreCrc = 12'h01C;
+  localparam logic [ApbAddrWidth-1:0] RegUpdateCfg = 12'h020;
+  localparam logic [ApbAddrWidth-1:0] RegOffsetStep = 12'h024;
+  localparam logic [ApbAddrWidth-1:0] RegGainStep = 12'h028;
+  localparam logic [ApbAddrWidth-1:0] RegSkewStep = 12'h02C;
+  localparam logic [ApbAddrWidth-1:0] RegOffsetStepMax = 12'h030;
+  localparam logic [ApbAddrWidth-1:0] RegGainStepMax = 12'h034;
+  localparam logic [ApbAddrWidth-1:0] RegSkewStepMax = 12'h038;
+  localparam logic [ApbAddrWidth-1:0] RegQualLevel = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] RegPowerFloor = 12'h044;
+  localparam logic [ApbAddrWidth-1:0] RegClipCfg = 12'h048;
+  localparam logic [ApbAddrWidth-1:0] RegFreezeCfg = 12'h04C;
+  localparam logic [ApbAddrWidth-1:0] RegHoldoff = 12'h050;
+  localparam logic [ApbAddrWidth-1:0] RegStarveLimit = 12'h054;
+  localparam logic [ApbAddrWidth-1:0] RegConvCfg = 12'h058;
+  localparam logic [ApbAddrWidth-1:0] RegDivCfg = 12'h05C;
+  localparam logic [ApbAddrWidth-1:0] RegHealthOffset = 12'h060;
+  localparam logic [ApbAddrWidth-1:0] RegHealthGain = 12'h064;
+  localparam logic [ApbAddrWidth-1:0] RegHealthSkew = 12'h068;
+  localparam logic [ApbAddrWidth-1:0] RegUpdateCount = 12'h070;
+  localparam logic [ApbAddrWidth-1:0] RegWindowCount = 12'h074;
+  localparam logic [ApbAddrWidth-1:0] RegGear = 12'h078;
+  localparam logic [ApbAddrWidth-1:0] RegShadowBase = 12'h100;
+  localparam logic [ApbAddrWidth-1:0] RegActiveBase = 12'h200;
+
+  // Coefficient windows: base + 0x40 * kind + 4 * lane
+  localparam int unsigned CoefKindStride = 'h40;
+
+  localparam logic [31:0] IdValue = 32'h5449_4301;
+
+  // STATUS fields
+  localparam int unsigned StatusModeLsb = 0;
+  localparam int unsigned StatusCommitBusy = 2;
+  localparam int unsigned StatusUpdateBusy = 3;
+  localparam int unsigned StatusSnapLock = 4;
+  localparam int unsigned StatusSnapValid = 5;
+  localparam int unsigned StatusRestoreBusy = 6;
+  localparam int unsigned StatusModePending = 7;
+
+  // CMD bits
+  localparam int unsigned CmdCommit = 0;
+  localparam int unsigned CmdSoftReset = 1;
+  localparam int unsigned CmdSnapshot = 2;
+  localparam int unsigned CmdRelease = 3;
+  localparam int unsigned CmdRestore = 4;
+  localparam int unsigned NumCmds = 5;
+
+  // IRQ_STATUS and IRQ_ENABLE bits
+  localparam int unsigned IrqConvergedLsb = 0;  // one bit per loop
+  localparam int unsigned IrqDivergedLsb = 4;  // one bit per loop
+  localparam int unsigned IrqRestoreError = 8;
+  localparam int unsigned IrqStarved = 9;
+  localparam int unsigned IrqUpdateDone = 10;
+  localparam logic [31:0] IrqMask = 32'h0000_0777;
+
+  // CRC-32 over the 48 coefficients, 16 bits per step
+  localparam logic [31:0] CrcPoly = 32'h04C1_1DB7;
+  localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
+
+  // Per-loop step configuration (OFFSET_STEP, GAIN_STEP, SKEW_STEP)
+  typedef struct packed {
+    logic [4:0] leak_shift;  // 0 disables leakage
+    logic [7:0] gear_updates;
+    logic [4:0] shift_final;
+    logic [4:0] shift_start;
+  } step_cfg_t;
+
+  // Calibration configuration held by the register block
+  typedef struct packed {
+    logic [3:0] log_windows;
+    logic [NumLoops-1:0] loop_enable;
+    step_cfg_t [NumLoops-1:0] step;
+    logic [NumLoops-1:0][15:0] step_max;
+    logic [11:0] qual_level;
+    logic [23:0] power_floor;
+    logic [4:0] clip_shift;
+    logic [4:0] spread_shift;
+    logic [4:0] nyquist_shift;
+    logic [4:0] dc_shift;
+    logic [15:0] agc_holdoff;
+    logic [15:0] rx_holdoff;
+    logic [23:0] starve_limit;
+    logic [15:0] conv_threshold;
+    logic [7:0] conv_count;
+    logic [15:0] div_threshold;
+    logic [7:0] div_count;
+  } cal_cfg_t;
+
+  // Configuration after reset
+  localparam step_cfg_t StepCfgReset = '{
+      leak_shift: 5'd0,
+      gear_updates: 8'd8,
+      shift_final: 5'd5,
+      shift_start: 5'd2
+  };
+
+  localparam cal_cfg_t CalCfgReset = '{
+      log_windows: 4'd12,
+      loop_enable: 3'b111,
+      step: {StepCfgReset, StepCfgReset, StepCfgReset},
+      step_max: {16'd256, 16'd256, 16'd256},
+      qual_level: 12'd1920,
+      power_floor: 24'd4096,
+      clip_shift: 5'd3,
+      spread_shift: 5'd3,
+      nyquist_shift: 5'd6,
+      dc_shift: 5'd6,
+      agc_holdoff: 16'd256,
+      rx_holdoff: 16'd256,
+      starve_limit: 24'd2048,
+      conv_threshold: 16'd2,
+      conv_count: 8'd4,
+      div_threshold: 16'd256,
+      div_count: 8'd8
+  };
+
+  // Health of one loop as read from HEALTH_*
+  typedef struct packed {
+    logic [15:0] last_step;
+    logic [7:0] update_count;
+    logic clamped;
+    logic diverged;
+    logic converged;
+    reason_e reason;
+    logic learned;
+  } health_t;
+
+  // Status and events of the calibration side seen by the register block
+  typedef struct packed {
+    health_t [NumLoops-1:0] health;
+    logic [31:0] update_count;
+    logic [31:0] window_count;
+    logic [NumLoops-1:0][4:0] gear;
+    logic [NumLoops-1:0] converged_event;
+    logic [NumLoops-1:0] diverged_event;
+    logic starved_event;
+    logic update_done_event;
+  } cal_status_t;
+
+endpackage
