@@ -1,0 +1,16 @@
+rtl/tic_pkg.sv
+rtl/tic_apb_if.sv
+rtl/tic_host_if.sv
+rtl/tic_bank_if.sv
+rtl/tic_coef_if.sv
+rtl/tic_tap_if.sv
+rtl/tic_input.sv
+rtl/tic_lane.sv
+rtl/tic_skew_diff.sv
+rtl/tic_skew_mac.sv
+rtl/tic_datapath.sv
+rtl/tic_coef_bank.sv
+rtl/tic_crc.sv
+rtl/tic_regs.sv
+rtl/tic_seq.sv
+rtl/tic_top.sv
