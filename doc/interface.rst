@@ -159,7 +159,7 @@ input word n, with ``x`` the input sample (forced to zero in a word whose
 
    ga = g >>> 1                                   11 bits, LSB 2^-15
    u  = ((x * (32768 + ga)) >>> 9) - o            19 bits, LSB 2^-6 LSB
-   r  = (u + 128) >>> 8                           11 bits, LSB 4 LSB
+   r  = u >>> 8                                   11 bits, LSB 4 LSB
 
    d  = sum over j = 1..8 of h_j * (r[m+j] - r[m-j])       21 bits
    h  = 247, -111, 62, -36, 20, -10, 4, -1                  (h_1 .. h_8)
@@ -191,12 +191,12 @@ and the output word is zero with ``out_valid`` low. The neighbours of such a
 word still see its ``r = (-o + 128) >>> 8`` in their differentiator. Software
 that needs clean output after a gap discards the word on each side.
 
-Latency. A word presented in cycle c appears on ``out_data`` in cycle c+7,
+Latency. A word presented in cycle c appears on ``out_data`` in cycle c+6,
 with ``out_valid`` equal to ``adc_valid`` of cycle c. The latency is the same
 in every mode and never changes while the block runs.
 
 Statistics tap. The calibration side sees each output word reduced to
-``s = sat((y + 1) >>> 1, -4095, 4095)``, together with a flag that is set
+``s = max(y >>> 1, -4095)``, together with a flag that is set
 when any lane of the input word held a raw clip code and the word was valid.
 
 Bypass. In BYPASS the lanes use ``o = g = t = 0`` and the output is exactly
@@ -212,11 +212,11 @@ all 48 shadow values into the active copy.
 
 Commit timing. Suppose a commit is requested by a COMMIT command that
 completes in cycle a. The active offsets and gains are loaded at the end of
-cycle a+1, and the active skews at the end of cycle a+5, so that every input
+cycle a+1, and the active skews at the end of cycle a+4, so that every input
 word is corrected with exactly one set:
 
-* output words in cycles up to a+7 (input words up to a) use the old set;
-* output words from cycle a+8 (input words from a+1) use the new set;
+* output words in cycles up to a+6 (input words up to a) use the old set;
+* output words from cycle a+7 (input words from a+1) use the new set;
 * all sixteen lanes switch between the same two output words.
 
 The differentiator reads its neighbours across the switch. Lanes 0 to 7 of
@@ -225,12 +225,12 @@ the old offset and gain, and lanes 8 to 15 of the last old word take ``r`` of
 input word a+1, formed with the new ones. The calibration side never captures
 these words.
 
-Commit window. From cycle a+1 to cycle a+5 the commit is in flight and
+Commit window. From cycle a+1 to cycle a+4 the commit is in flight and
 ``STATUS.COMMIT_BUSY`` reads 1. A write to a SHADOW register, to CMD or to
 MODE_REQ whose access phase falls in the window is held with PREADY low and
-completes in cycle a+6 at the earliest. This keeps the shadow bank unchanged
+completes in cycle a+5 at the earliest. This keeps the shadow bank unchanged
 until the delayed skew copy has been made. ACTIVE_OFFSET and ACTIVE_GAIN read
-the new values from cycle a+2 and ACTIVE_SKEW from cycle a+6.
+the new values from cycle a+2 and ACTIVE_SKEW from cycle a+5.
 
 The loop's own commits in TRACK follow the same timing, with the commit
 counted from the cycle in which the loop's commit request takes effect (see
@@ -284,8 +284,8 @@ is in flight. ``STATUS.MODE_PENDING`` reads 1 while MODE_REQ differs from the
 mode in force. An accumulation in progress when TRACK is left is discarded.
 
 If the mode in force changes to or from BYPASS at the end of cycle b-1, output
-words up to cycle b+5 are corrected in the old way and output words from
-cycle b+6 in the new way, on all lanes at once. The coefficient values stored
+words up to cycle b+4 are corrected in the old way and output words from
+cycle b+5 in the new way, on all lanes at once. The coefficient values stored
 in the bank are not changed by BYPASS, and the ACTIVE registers keep showing
 them.
 
@@ -305,7 +305,7 @@ so the first output words after reset do not depend on what came before.
 If ``rst_n`` is high in cycle r and low in cycle r-1, cycle r is the first
 cycle after reset. An APB transfer whose setup phase is in cycle r completes
 in cycle r+1 with no wait state, like any other. A word presented in cycle r
-appears at the output in cycle r+7.
+appears at the output in cycle r+6.
 
 The soft reset (CMD.SOFT_RESET) clears the calibration state: capture,
 statistics, lane means, loop gear counts, monitors, health registers,
@@ -573,7 +573,7 @@ snapshot lock. If the write completes in cycle a, ``STATUS.RESTORE_BUSY``
 reads 1 from cycle a+1 to cycle a+49. The block reads the 48 shadow
 coefficients in cycles a+1 to a+48 and decides in cycle a+49. On a match the
 commit acts as if a COMMIT had completed in cycle a+48: the commit window runs
-from a+49 to a+53 and output words from cycle a+56 use the restored set. On a
+from a+49 to a+52 and output words from cycle a+55 use the restored set. On a
 mismatch, IRQ_STATUS.RESTORE_ERROR is set and the shadow bank is reloaded from
 the active bank at the end of cycle a+49, and nothing else changes.
 

@@ -28,7 +28,7 @@ package tic_pkg;
   localparam int unsigned UFracBits = 6;  // u carries 2^-6 input LSB
   localparam int unsigned UWidth = 19;
   localparam int unsigned GainProductShift = GainUnityShift - UFracBits;  // 9
-  localparam int unsigned DiffRoundShift = 8;  // u to 4 input LSB
+  localparam int unsigned DiffInShift = 8;  // u to 4 input LSB, floor
   localparam int unsigned DiffInWidth = 11;
   localparam int unsigned DiffTaps = 8;
   localparam int unsigned DiffSumWidth = 21;
@@ -44,9 +44,9 @@ package tic_pkg;
 
   // Stage numbers, counting the input register as stage 0
   localparam int unsigned StageGain = 1;
-  localparam int unsigned StageSkewProduct = 5;
-  localparam int unsigned SkewCommitDelay = StageSkewProduct - StageGain;  // 4
-  localparam int unsigned Latency = 7;
+  localparam int unsigned StageSkewProduct = 4;
+  localparam int unsigned SkewCommitDelay = StageSkewProduct - StageGain;  // 3
+  localparam int unsigned Latency = 6;
 
   // Statistics engine
   localparam int unsigned WindowSamples = NumLanes + 1;
