@@ -1,0 +1,218 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no
+part in it and worked only from the requirements and the plan. They walked
+concrete cases through it and recomputed its budgets. A second reading of the
+plan added cases R1 to R6. Each row gives the failing case, its severity, the
+fix or the reason for none, and the test or run that covers it. "Not built"
+means the unit the case lives in does not exist yet, and the rule is already
+in the specification.
+
+Ordinary operation
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - With -6 dBFS noise about 7% of words hold a raw clip code. Qualifying
+       on raw codes keeps a lane with +32 LSB offset only for x in
+       (-2080, 2015), so the loops settle on truncated statistics and leave
+       about 6% of the offset pattern (-61 dBFS).
+     - high
+     - Qualify on the corrected statistics tap against one symmetric level,
+       with a guard word before the window. Count raw clips separately for
+       the clipping freeze.
+     - Not built (calibration side)
+   * - O2
+     - The plain pair statistic for skew carries window-phase noise of
+       relative size 1/sqrt(N), amplified by the prefix sum: 0.012 Ts per
+       update at 0.13 fs and 1.3 Ts at 0.02 fs against a range of 0.0058 Ts.
+     - high
+     - The double-precision study chooses the skew and gain statistics among
+       gain-compensated and tone-cancelling forms before the loop is built.
+     - ``make study``; loop not built
+   * - O3
+     - A shadow write one transfer after a COMMIT lands before the delayed
+       skew copy, so the active bank receives a skew value nobody committed.
+     - medium
+     - Shadow writes, CMD and MODE_REQ writes are held with PREADY low for the
+       commit window (Coefficient bank in the interface specification).
+     - ``commit_atomic``, ``random_apb``
+   * - O4
+     - At 5·fs/32 the lane powers spread by 100% while the full-rate lane
+       means are clean, yet the plan froze the offset loop too.
+     - low
+     - The offset loop freezes on its own statistic only; the spread test
+       freezes gain and skew.
+     - Not built (calibration side)
+   * - O5
+     - Windows next to an invalid word or a commit take derivatives from
+       zeros or from the other coefficient set.
+     - low
+     - Guard word in window qualification; capture restarts one cycle after
+       a commit reaches the output. The neighbour behaviour is specified
+       under Correction path and Coefficient bank.
+     - ``valid_gaps`` (correction path); capture not built
+
+Limits, errors and mode changes
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - After a rejected RESTORE the shadow still holds the rejected set, and
+       the next loop commit in TRACK copies the rejected skews into use.
+       Leaving FOREGROUND with uncommitted writes, or a soft reset during the
+       loop's writes, does the same.
+     - high
+     - The shadow is reloaded from the active bank on a restore mismatch, on
+       entering or leaving FOREGROUND and on a soft reset. The loop writes all
+       48 entries from active-bank bases.
+     - ``snapshot_restore``, ``mode_changes``, ``soft_reset``
+   * - L2
+     - A clipping burst on a tone with DC drops 49% of words unevenly across
+       lanes, and the still-learning offset loop runs towards -40 dBFS spurs.
+     - high
+     - Raw clip count above its limit freezes all three loops.
+     - Not built (calibration side)
+   * - L3
+     - A tone exactly at fs/2 looks like an alternating offset up to 57 times
+       the offset range.
+     - medium
+     - The offset loop freezes when a normalised offset error exceeds the
+       offset range.
+     - Not built (calibration side)
+   * - L4
+     - A clamp loss on one gain lane moves the lane mean by 28 LSB and a
+       frozen update or soft reset keeps it.
+     - medium
+     - Re-centre the clamped vector inside the same update and clamp again.
+       Nothing is carried across updates.
+     - Not built (calibration side)
+   * - L5
+     - The plain skew statistic reads a ±3% gain residual as 11.6 ps at
+       0.10 fs and drives skew into its clamp.
+     - medium
+     - The gain-compensated statistic, or the equivalent the study picks.
+     - ``make study``; loop not built
+   * - L6
+     - With every tap sample at -4096 and W = 16 the 82-bit statistics word
+       overflows by one bit.
+     - low
+     - The tap saturates symmetrically to ±4095.
+     - Tap equation in the interface specification; statistics not built
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - At full precision the correction path comes to about 51,000 cells,
+       over the whole block's budget.
+     - high
+     - The lanes apply gain and skew one bit coarser than stored, the
+       differentiator runs on u floored to 4 LSB, and the skew product takes
+       the derivative rounded to 13 bits.
+     - ``make synth``
+   * - B2
+     - With noise filling m·fs/16 the lane means learn the noise's own
+       content there as offset, about -80 dBFS after 40 updates against
+       -85 dBFS.
+     - high
+     - None in the design. The noise case is judged from the residual
+       coefficients by first-order theory and a miss is listed.
+     - ``make study``
+   * - B3
+     - A subtractor ahead of the gain product puts a subtract, a 13x12
+       product and an add in one stage, about 2.5 ns of 2.78.
+     - medium
+     - The offset enters the gain product tree as an extra row.
+     - ``make synth``
+   * - B4
+     - The gain image floor with tones from sparse windows is -65 to -68 dBFS
+       even after ideal averaging of 40 updates.
+     - medium
+     - The study tries tone-cancelling gain statistics and the gear schedule.
+       The target stays and a miss is listed.
+     - ``make study``
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The offset step made zero-sum by subtracting a right-shifted mean
+       leaves a remainder of 0 to +15 LSB per update, so the common offset
+       drifts to its clamp within seconds.
+     - high
+     - Integer steps are made to sum to exactly zero, with the remainder
+       taken from lanes in a fixed order.
+     - Not built (loop)
+   * - R2
+     - A -1 dBFS tone 101 kHz above fs/16 leaves a 10.7 LSB lane-mean
+       pattern, below the offset freeze threshold, and the offset loop
+       learns it.
+     - high
+     - A concentration detector on short block averages freezes the offset
+       loop.
+     - Not built (qualifier)
+   * - R3
+     - Discarding windows that reach the level makes a lane with slightly high
+       gain read low power for a strong unclipped tone, so the gain loop runs
+       away.
+     - high
+     - The tap is saturated at ±level instead of discarding the window.
+     - Not built (capture)
+   * - R4
+     - The tone-cancelling skew form needs both squares of the pair, but the
+       next word's lane 0 is never squared.
+     - medium
+     - Settled by the statistic chosen in the calibration algorithm.
+     - Not built (statistics)
+   * - R5
+     - The gear schedule advances while gain and skew are frozen for low
+       power, so they start learning at the final, slow step.
+     - medium
+     - A gear count per loop advances only on updates in which that loop
+       learned, and is set to the final gear after a successful restore.
+     - Not built (loop)
+   * - R6
+     - A soft reset or mode change right after a COMMIT reloads the shadow
+       before the delayed skew copy, so the active bank gets new offsets and
+       gains with old skews. RESTORE followed by a mode change reloads the
+       shadow during the CRC check.
+     - high
+     - CMD and MODE_REQ writes are held during the commit window and the
+       restore check, and the mode in force changes only at a safe point.
+     - ``soft_reset``, ``snapshot_restore``
