@@ -188,7 +188,7 @@ below -90 dBc.
 
 Invalid words. ``x`` is forced to zero in a word whose ``adc_valid`` is low,
 and the output word is zero with ``out_valid`` low. The neighbours of such a
-word still see its ``r = (-o + 128) >>> 8`` in their differentiator. Software
+word still see its ``r = (-o) >>> 8`` in their differentiator. Software
 that needs clean output after a gap discards the word on each side.
 
 Latency. A word presented in cycle c appears on ``out_data`` in cycle c+6,
@@ -395,7 +395,7 @@ Register map
    * - 0x020
      - UPDATE_CFG
      - RW
-     - [3:0] LOG_WINDOWS (12..16, reset 12), [10:8] LOOP_ENABLE (reset 7)
+     - [4:0] LOG_WINDOWS (12..16, reset 12), [10:8] LOOP_ENABLE (reset 7)
    * - 0x024
      - OFFSET_STEP
      - RW

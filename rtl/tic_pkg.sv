@@ -174,7 +174,7 @@ package tic_pkg;
 
   // Calibration configuration held by the register block
   typedef struct packed {
-    logic [3:0] log_windows;
+    logic [4:0] log_windows;
     logic [NumLoops-1:0] loop_enable;
     step_cfg_t [NumLoops-1:0] step;
     logic [NumLoops-1:0][15:0] step_max;
@@ -202,7 +202,7 @@ package tic_pkg;
   };
 
   localparam cal_cfg_t CalCfgReset = '{
-      log_windows: 4'd12,
+      log_windows: 5'd12,
       loop_enable: 3'b111,
       step: {StepCfgReset, StepCfgReset, StepCfgReset},
       step_max: {16'd256, 16'd256, 16'd256},

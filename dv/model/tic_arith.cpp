@@ -1,0 +1,122 @@
+// Bit-exact arithmetic of the correction path and the bank CRC
+
+#include "tic_arith.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace tic {
+
+int32_t sign_extend(uint32_t value, int bits) {
+  const uint32_t mask = (bits >= 32) ? 0xFFFFFFFFu : ((1u << bits) - 1u);
+  const int64_t field = value & mask;
+  const int64_t sign = int64_t{1} << (bits - 1);
+  return static_cast<int32_t>((field & sign) ? field - 2 * sign : field);
+}
+
+int coef_bits(CoefKind kind) {
+  switch (kind) {
+    case kOffset:
+      return kOffsetBits;
+    case kGain:
+      return kGainBits;
+    case kSkew:
+      return kSkewBits;
+  }
+  return kOffsetBits;
+}
+
+int32_t gain_stage(int32_t x, int32_t offset, int32_t gain) {
+  const int64_t gain_applied = shift_right(gain, 1);
+  const int64_t product = int64_t{x} * (32768 + gain_applied);
+  return static_cast<int32_t>(shift_right(product, 9) - offset);
+}
+
+int32_t diff_input(int32_t u) {
+  return static_cast<int32_t>(shift_right(u, 8));
+}
+
+int32_t diff_output(const DiffWindow& r) {
+  int64_t sum = 0;
+  for (int j = 1; j <= kDiffTaps; ++j) {
+    sum += int64_t{kDiffTap[j - 1]} * (r[kDiffTaps + j] - r[kDiffTaps - j]);
+  }
+  return static_cast<int32_t>(shift_right(sum + 128, 8));
+}
+
+int32_t skew_stage(int32_t u, int32_t dr, int32_t skew) {
+  const int64_t skew_applied = shift_right(skew, 1);
+  const int64_t acc = int64_t{u} * 512 - skew_applied * dr + 4096;
+  const int64_t y = shift_right(acc, 13);
+  return static_cast<int32_t>(std::clamp<int64_t>(y, kOutMin, kOutMax));
+}
+
+uint32_t crc_step(uint32_t crc, uint16_t word) {
+  for (int bit = 15; bit >= 0; --bit) {
+    const bool feedback = ((crc >> 31) ^ (word >> bit)) & 1u;
+    crc <<= 1;
+    if (feedback) crc ^= kCrcPoly;
+  }
+  return crc;
+}
+
+uint16_t crc_word(CoefKind kind, int32_t value) {
+  const int32_t field = sign_extend(static_cast<uint32_t>(value),
+                                    coef_bits(kind));
+  return static_cast<uint16_t>(static_cast<uint32_t>(field) & 0xFFFFu);
+}
+
+std::array<int32_t, kLanes>& coef_field(CoefSet& set, CoefKind kind) {
+  switch (kind) {
+    case kGain:
+      return set.gain;
+    case kSkew:
+      return set.skew;
+    case kOffset:
+      break;
+  }
+  return set.offset;
+}
+
+const std::array<int32_t, kLanes>& coef_field(const CoefSet& set,
+                                              CoefKind kind) {
+  return coef_field(const_cast<CoefSet&>(set), kind);
+}
+
+// Public helpers
+
+uint32_t bank_crc(const CoefSet& set) {
+  uint32_t crc = kCrcInit;
+  for (int kind = 0; kind < kCoefKinds; ++kind) {
+    const auto coef_kind = static_cast<CoefKind>(kind);
+    for (int32_t value : coef_field(set, coef_kind)) {
+      crc = crc_step(crc, crc_word(coef_kind, value));
+    }
+  }
+  return crc;
+}
+
+double diff_gain_k() {
+  // Composite Simpson over the band, fine enough for six digits.
+  const double pi = std::acos(-1.0);
+  const double w_low = 2.0 * pi * 0.02;
+  const double w_high = 2.0 * pi * 0.40;
+  const int intervals = 20000;
+  const double step = (w_high - w_low) / intervals;
+
+  auto gain = [](double w) {
+    double response = 0.0;
+    for (int j = 1; j <= kDiffTaps; ++j) {
+      response += kDiffTap[j - 1] * std::sin(j * w);
+    }
+    return std::fabs(2.0 * response) / (w * 256.0);
+  };
+
+  double sum = gain(w_low) + gain(w_high);
+  for (int i = 1; i < intervals; ++i) {
+    sum += gain(w_low + i * step) * ((i % 2) ? 4.0 : 2.0);
+  }
+  return sum * step / 3.0 / (w_high - w_low);
+}
+
+}  // namespace tic

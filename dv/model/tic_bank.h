@@ -1,0 +1,130 @@
+// Coefficient bank and mode sequencer, stepped per command
+#ifndef TIC_BANK_H
+#define TIC_BANK_H
+
+#include <cstdint>
+
+#include "tic_model.h"
+
+namespace tic {
+
+// Modes
+constexpr int kModeFreeze = 0;
+constexpr int kModeTrack = 1;
+constexpr int kModeBypass = 2;
+constexpr int kModeForeground = 3;
+
+// CMD bits
+constexpr uint32_t kCmdCommit = 1u << 0;
+constexpr uint32_t kCmdSoftReset = 1u << 1;
+constexpr uint32_t kCmdSnapshot = 1u << 2;
+constexpr uint32_t kCmdRelease = 1u << 3;
+constexpr uint32_t kCmdRestore = 1u << 4;
+constexpr uint32_t kCmdMask = 0x1Fu;
+
+class CoefBank {
+ public:
+  void reset();
+
+  int32_t shadow(CoefKind kind, int lane) const;
+  int32_t active(CoefKind kind, int lane) const;
+  const CoefSet& active_set() const { return active_; }
+
+  // Stores the low bits of value that fit the field, sign-extended
+  void write_shadow(CoefKind kind, int lane, int32_t value);
+
+  // Commit copies and reload
+  void load_active_offset_gain();
+  void load_active_skew();
+  void reload_shadow();
+
+  // Coefficient `index` (0..47, CRC order) as it enters the CRC
+  uint16_t shadow_crc_word(int index) const;
+  uint16_t active_crc_word(int index) const;
+
+ private:
+  CoefSet shadow_;
+  CoefSet active_;
+};
+
+class Sequencer {
+ public:
+  // What a transfer completing without error asks of the sequencer
+  struct Request {
+    bool mode_write = false;
+    uint32_t mode_request = 0;
+    bool restore_crc_write = false;
+    uint32_t restore_crc = 0;
+    uint32_t command = 0;  // at most one bit set
+    bool shadow_write = false;
+    CoefKind kind = kOffset;
+    int lane = 0;
+    int32_t value = 0;
+  };
+
+  struct Events {
+    bool restore_error = false;
+  };
+
+  void reset();
+
+  // Registers and STATUS as they read in this cycle
+  int mode() const { return mode_; }
+  uint32_t mode_request() const { return mode_request_; }
+  bool mode_pending() const {
+    return mode_request_ != static_cast<uint32_t>(mode_);
+  }
+  bool commit_busy() const;
+  bool restore_busy() const { return restore_phase_ != 0; }
+  bool snap_lock() const { return snap_lock_; }
+  bool snap_valid() const { return snap_valid_; }
+  uint32_t snap_crc() const { return snap_crc_; }
+  uint32_t restore_crc() const { return restore_crc_; }
+
+  bool bypass() const { return mode_ == kModeBypass; }
+  bool snapshot_in_flight() const { return snap_phase_ != 0; }
+
+  // Host writes to SHADOW, CMD and MODE_REQ wait while this is set
+  bool writes_held() const { return commit_busy() || restore_busy(); }
+
+  // SHADOW and ACTIVE reads wait while a CRC walk holds the read port
+  bool bank_port_busy() const;
+
+  // One clock edge, with the request of the transfer completing in this cycle
+  Events clock(const Request& request, CoefBank& bank);
+
+ private:
+  // Command timing, counted in cycles after the completing cycle a
+  static constexpr int kCommitSkewPhase = 4;      // skews loaded at end of a+4
+  static constexpr int kRestoreDecidePhase = 49;  // restore decided in a+49
+  static constexpr int kSnapWalkFirst = 2;        // walk reads a+2..a+49
+  static constexpr int kSnapDonePhase = 51;       // SNAP_CRC shows from a+52
+
+  int mode_ = kModeFreeze;
+  uint32_t mode_request_ = kModeFreeze;
+  uint32_t restore_crc_ = 0;
+  uint32_t snap_crc_ = 0;
+  bool snap_lock_ = false;
+  bool snap_valid_ = false;
+
+  int commit_phase_ = 0;
+  int restore_phase_ = 0;
+  uint32_t restore_crc_acc_ = 0;
+  int snap_phase_ = 0;
+  uint32_t snap_crc_acc_ = 0;
+  bool release_pending_ = false;
+  bool soft_reset_pending_ = false;
+
+  bool restore_matches() const;
+  bool restore_walking() const;
+  bool snapshot_walking() const;
+  void abandon_snapshot();
+  void step_commit(CoefBank& bank);
+  void step_restore(CoefBank& bank, Events& events);
+  void step_snapshot(const CoefBank& bank);
+  void start_command(uint32_t command);
+};
+
+}  // namespace tic
+
+#endif  // TIC_BANK_H

@@ -1,0 +1,470 @@
+// Self-test of the reference model against hand calculations
+
+#include <cmath>
+#include <cstdio>
+#include <exception>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "tic_arith.h"
+#include "tic_model.h"
+#include "tic_selftest_bench.h"
+
+namespace {
+
+using namespace tic_selftest;
+
+int failures = 0;
+int checks = 0;
+
+void check(bool condition, const char* what) {
+  ++checks;
+  if (!condition) {
+    ++failures;
+    std::printf("FAIL: %s\n", what);
+  }
+}
+
+void check_equal(long long got, long long want, const char* what) {
+  ++checks;
+  if (got != want) {
+    ++failures;
+    std::printf("FAIL: %s: got %lld, want %lld\n", what, got, want);
+  }
+}
+
+// Arithmetic helpers
+
+void test_shifts_and_fields() {
+  check_equal(tic::shift_right(-1, 8), -1, "floor of -1/256");
+  check_equal(tic::shift_right(-256, 8), -1, "floor of -256/256");
+  check_equal(tic::shift_right(-257, 8), -2, "floor of -257/256");
+  check_equal(tic::shift_right(255, 8), 0, "floor of 255/256");
+  check_equal(tic::sign_extend(0xFFFFFFFBu, 13), -5, "13-bit -5");
+  check_equal(tic::sign_extend(0x1F07u, 13), -249, "13-bit 0x1F07");
+  check_equal(tic::sign_extend(0x0FFFu, 13), 4095, "13-bit 4095");
+  check_equal(tic::sign_extend(0x800u, 12), -2048, "12-bit 0x800");
+  check_equal(tic::sign_extend(0x7FFu, 12), 2047, "12-bit 0x7FF");
+}
+
+void test_bypass_is_four_x() {
+  bool exact = true;
+  for (int x = -2048; x <= 2047; ++x) {
+    const int32_t u = tic::gain_stage(x, 0, 0);
+    for (int dr : {-4000, -1, 0, 1, 4000}) {
+      if (tic::skew_stage(u, dr, 0) != 4 * x) exact = false;
+    }
+  }
+  check(exact, "zero coefficients give exactly 4x for every input code");
+}
+
+void test_lane_examples() {
+  // x = 1000, g = 100 (applied 50), o = 64:
+  // u = floor(1000 * 32818 / 512) - 64 = 64097 - 64
+  check_equal(tic::gain_stage(1000, 64, 100), 64033, "u positive example");
+  check_equal(tic::diff_input(64033), 250, "r positive example");
+  check_equal(tic::skew_stage(64033, 0, 0), 4002, "y positive example");
+
+  // x = -1000, g = -100 (applied -50), o = -64:
+  // u = floor(-1000 * 32718 / 512) + 64 = -63903 + 64
+  check_equal(tic::gain_stage(-1000, -64, -100), -63839, "u negative example");
+  check_equal(tic::diff_input(-63839), -250, "r negative example");
+  check_equal(tic::skew_stage(-63839, 0, 0), -3990, "y negative example");
+
+  // Odd gain and skew lose their low bit: g = 101 applies as 50
+  check_equal(tic::gain_stage(1000, 64, 101), 64033, "gain LSB dropped");
+  check_equal(tic::gain_stage(1000, 64, -101),
+              ((1000 * (32768 - 51)) >> 9) - 64, "negative gain floors");
+
+  // u = 64000, t = -2048 (applied -1024), dr = 1000:
+  // (32768000 + 1024000 + 4096) / 8192 = 4125.5
+  check_equal(tic::skew_stage(64000, 1000, -2048), 4125, "y skew example");
+  check_equal(tic::skew_stage(0, 100, 200), -1, "y small skew term");
+  check_equal(tic::skew_stage(0, 100, 201), -1, "skew LSB dropped");
+}
+
+void test_differentiator() {
+  tic::DiffWindow window{};
+  check_equal(tic::diff_output(window), 0, "flat stream");
+
+  // One neighbour: d = h1 = 247, rounded (247 + 128) / 256
+  window[tic::kDiffTaps + 1] = 1;
+  check_equal(tic::diff_output(window), 1, "unit step at m+1");
+  window[tic::kDiffTaps + 1] = 0;
+  window[tic::kDiffTaps - 1] = 1;
+  check_equal(tic::diff_output(window), -1, "unit step at m-1");
+
+  // Ramp of slope c: d = c * 2 * sum(j * h_j) = 254 c
+  for (int i = 0; i < static_cast<int>(window.size()); ++i) {
+    window[i] = 256 * (i - tic::kDiffTaps);
+  }
+  check_equal(tic::diff_output(window), 254, "ramp of 256 per sample");
+  for (int i = 0; i < static_cast<int>(window.size()); ++i) {
+    window[i] = 100 * (i - tic::kDiffTaps);
+  }
+  check_equal(tic::diff_output(window), 99, "ramp of 100 per sample");
+}
+
+void test_saturation_and_widths() {
+  // Largest positive: x = 2047, g = 2047, o = -4096
+  const int32_t u_max = tic::gain_stage(2047, -4096, 2047);
+  check_equal(u_max, 135098 + 4096, "u at the positive end");
+  check_equal(tic::skew_stage(u_max, 0, 0), 8191, "y saturates high");
+
+  // Largest negative: x = -2048, g = 2047, o = 4095
+  const int32_t u_min = tic::gain_stage(-2048, 4095, 2047);
+  check_equal(u_min, -135164 - 4095, "u at the negative end");
+  check_equal(tic::skew_stage(u_min, 0, 0), -8192, "y saturates low");
+
+  // Edges of the output range
+  check_equal(tic::skew_stage(131063, 0, 0), 8191, "y just below the top");
+  check_equal(tic::skew_stage(131064, 0, 0), 8191, "y clamped from 8192");
+  check_equal(tic::skew_stage(-131080, 0, 0), -8192, "y exactly at the bottom");
+  check_equal(tic::skew_stage(-131081, 0, 0), -8192, "y clamped from -8193");
+  check_equal(tic::skew_stage(0, 4095, -2048), 512, "skew term alone");
+  check_equal(tic::skew_stage(131000, 4095, -2048), 8191,
+              "skew term saturates");
+
+  // Specified widths hold at the extremes
+  check(u_max < (1 << 18) && u_min >= -(1 << 18), "u fits 19 bits");
+  check(tic::diff_input(u_max) < 1024 && tic::diff_input(u_min) >= -1024,
+        "r fits 11 bits");
+  tic::DiffWindow worst{};
+  for (int j = 1; j <= tic::kDiffTaps; ++j) {
+    const bool positive = tic::kDiffTap[j - 1] > 0;
+    worst[tic::kDiffTaps + j] = tic::diff_input(positive ? u_max : u_min);
+    worst[tic::kDiffTaps - j] = tic::diff_input(positive ? u_min : u_max);
+  }
+  const int32_t dr_max = tic::diff_output(worst);
+  check(dr_max > 0 && dr_max < 4096, "dr fits 13 bits");
+}
+
+// Bit-serial CRC-32, no reflection, kept apart from the model's own
+uint32_t serial_crc(const std::vector<bool>& bits) {
+  uint32_t reg = 0xFFFFFFFFu;
+  for (bool bit : bits) {
+    const bool top = reg & 0x80000000u;
+    reg <<= 1;
+    if (top != bit) reg ^= 0x04C11DB7u;
+  }
+  return reg;
+}
+
+void push_bits(std::vector<bool>& bits, uint32_t value, int width) {
+  for (int i = width - 1; i >= 0; --i) bits.push_back((value >> i) & 1u);
+}
+
+void test_crc() {
+  std::vector<bool> bits;
+  for (char c : std::string("123456789")) push_bits(bits, c, 8);
+  check_equal(serial_crc(bits), 0x0376E6E7u, "serial CRC check value");
+
+  // All-zero bank: the CRC of 96 zero bytes
+  bits.assign(96 * 8, false);
+  check_equal(tic::bank_crc(CoefSet{}), serial_crc(bits), "zero bank CRC");
+  check_equal(tic::bank_crc(CoefSet{}), 0x8A59D0A2u, "zero bank CRC value");
+
+  // Field ends and negative values, sign-extended to 16 bits by hand
+  CoefSet set;
+  set.offset = {-5, 4095, -4096, 0, -800, -700, -600, -500,
+                -400, -300, -200, -100, 0, 100, 200, 300};
+  set.gain = {-1, 2047, -2048, 0, -37, -74, -111, -148,
+              -185, -222, -259, -296, -333, -370, -407, -444};
+  set.skew = {-2048, 1, 2047, -170, -141, -112, -83, -54,
+              -25, 4, 33, 62, 91, 120, 149, 178};
+  bits.clear();
+  for (const auto* field : {&set.offset, &set.gain, &set.skew}) {
+    for (int32_t value : *field) {
+      push_bits(bits, static_cast<uint32_t>(value) & 0xFFFFu, 16);
+    }
+  }
+  check_equal(tic::bank_crc(set), serial_crc(bits), "mixed bank CRC");
+  check_equal(tic::bank_crc(set), 0xD7C5A93Bu, "mixed bank CRC value");
+  check_equal(tic::crc_word(tic::kOffset, -5), 0xFFFB, "offset -5 word");
+  check_equal(tic::crc_word(tic::kGain, -2048), 0xF800, "gain -2048 word");
+}
+
+// Sine integral by its power series, adequate up to x of about 25
+double sine_integral(double x) {
+  long double term = x;
+  long double sum = x;
+  for (int n = 1; n < 60; ++n) {
+    term *= -static_cast<long double>(x) * x / ((2.0L * n) * (2.0L * n + 1));
+    sum += term / (2 * n + 1);
+  }
+  return static_cast<double>(sum);
+}
+
+void test_diff_gain() {
+  // D(w) stays positive over the band, so the mean of D(w)/w has the
+  // closed form 2 sum(h_j (Si(j w2) - Si(j w1))) / (w2 - w1).
+  const double pi = std::acos(-1.0);
+  const double w1 = 2 * pi * 0.02;
+  const double w2 = 2 * pi * 0.40;
+  double lowest = 1e9;
+  double highest = 0;
+  bool positive = true;
+  for (int i = 0; i <= 1000; ++i) {
+    const double w = w1 + (w2 - w1) * i / 1000;
+    double response = 0;
+    for (int j = 1; j <= tic::kDiffTaps; ++j) {
+      response += 2 * tic::kDiffTap[j - 1] * std::sin(j * w);
+    }
+    positive = positive && response > 0;
+    lowest = std::fmin(lowest, response / (w * 256));
+    highest = std::fmax(highest, response / (w * 256));
+  }
+  check(positive, "differentiator response positive over the band");
+
+  double closed = 0;
+  for (int j = 1; j <= tic::kDiffTaps; ++j) {
+    closed += 2 * tic::kDiffTap[j - 1] *
+              (sine_integral(j * w2) - sine_integral(j * w1));
+  }
+  closed /= 256 * (w2 - w1);
+
+  const double k = tic::diff_gain_k();
+  check(std::fabs(k - closed) < 1e-7, "K against the sine integral");
+  check(std::fabs(k - 0.99898) < 5e-6, "K equals 0.99898");
+  check(highest / k - 1 < 0.0073 && 1 - lowest / k < 0.0073,
+        "gain ripple within 0.73 percent");
+}
+
+// Port-level tests
+
+void test_reset_values() {
+  Bench bench;
+  bench.reset();
+  struct Expect {
+    uint32_t addr;
+    uint32_t value;
+  };
+  const Expect table[] = {
+      {0x000, 0x54494301}, {0x004, 0}, {0x008, 0}, {0x00C, 0},
+      {0x010, 0}, {0x014, 0}, {0x018, 0}, {0x01C, 0},
+      {0x020, 12 | (7 << 8)}, {0x024, 2 | (5 << 8) | (8 << 16)},
+      {0x028, 2 | (5 << 8) | (8 << 16)}, {0x02C, 2 | (5 << 8) | (8 << 16)},
+      {0x030, 256}, {0x034, 256}, {0x038, 256}, {0x040, 1920},
+      {0x044, 4096}, {0x048, 3}, {0x04C, 3 | (6 << 8) | (6 << 16)},
+      {0x050, 256 | (256 << 16)}, {0x054, 2048}, {0x058, 2 | (4 << 16)},
+      {0x05C, 256 | (8 << 16)}, {0x060, 0}, {0x064, 0}, {0x068, 0},
+      {0x070, 0}, {0x074, 0}, {0x078, 0}, {0x13C, 0}, {0x2BC, 0},
+  };
+  for (const Expect& e : table) {
+    const Transfer t = bench.read(e.addr);
+    check(!t.error, "mapped register reads without error");
+    check_equal(t.rdata, e.value, "reset value");
+  }
+  for (uint32_t addr : {0x03Cu, 0x06Cu, 0x07Cu, 0x0FCu, 0x1C0u, 0x2C0u,
+                        0xFFCu}) {
+    const Transfer t = bench.read(addr);
+    check(t.error && t.rdata == 0, "unmapped read fails with zero data");
+  }
+  check(bench.write(0x000, 0).error, "ID write fails");
+  check(bench.write(0x240, 1).error, "ACTIVE write fails");
+  check(bench.write(0x100, 1).error, "SHADOW write outside FOREGROUND fails");
+  check(bench.write(0x020, 11).error, "LOG_WINDOWS 11 fails");
+  check(bench.write(0x020, 17).error, "LOG_WINDOWS 17 fails");
+  check_equal(bench.read(0x020).rdata, 0x70C, "failed writes change nothing");
+  check(!bench.write(0x020, 0x0316, 0x2).error, "LOOP_ENABLE byte alone");
+  check_equal(bench.read(0x020).rdata, 0x30C, "UPDATE_CFG byte merge");
+  check(!bench.write(0x020, 0xFFFFF710).error, "LOG_WINDOWS 16 accepted");
+  check_equal(bench.read(0x020).rdata, 0x710, "UPDATE_CFG defined bits");
+  check(bench.write(kCmd, 0x3).error, "CMD with two bits fails");
+  check(bench.write(kCmd, 0x1).error, "COMMIT outside FOREGROUND fails");
+  check(!bench.write(kCmd, 0).error, "CMD of zero accepted");
+  check(!bench.write(0x050, 0x12345678, 0x5).error, "HOLDOFF strobed write");
+  check_equal(bench.read(0x050).rdata, 0x01340178, "HOLDOFF byte merge");
+}
+
+void test_latency_and_bypass_output() {
+  Bench bench;
+  bench.stimulus = [](uint64_t cycle) {
+    Bench::Word word{};
+    for (int k = 0; k < kLanes; ++k) {
+      word[k] = static_cast<int32_t>((cycle * 97 + k * 211) % 4096) - 2048;
+    }
+    return word;
+  };
+  bench.reset();
+  const uint64_t first = bench.now();
+  bench.idle(20);
+  for (uint64_t c = first; c < first + 6; ++c) {
+    check(!bench.log.at(c).out_valid, "no valid output before the latency");
+  }
+  bool exact = true;
+  for (uint64_t c = first; c + 6 < bench.now(); ++c) {
+    for (int k = 0; k < kLanes; ++k) {
+      exact = exact && bench.log.at(c + 6).out_valid &&
+              bench.log.at(c + 6).out[k] == 4 * bench.inputs[c][k];
+    }
+  }
+  check(exact, "zero bank gives 4x six cycles later");
+}
+
+void test_commit_and_bypass() {
+  Bench bench;
+  bench.stimulus = tone;
+  bench.reset();
+  check(!bench.write(kModeReq, 3).error, "MODE_REQ FOREGROUND");
+  bench.idle(2);
+  check_equal(bench.model.mode(), 3, "FOREGROUND in force");
+
+  // Strobed sign-extended shadow write: -5, then byte 0 replaced by 0x07
+  bench.write(0x100, 0xFFFFFFFBu);
+  check_equal(bench.read(0x100).rdata, 0xFFFFFFFBu, "shadow reads -5");
+  bench.write(0x100, 0x00000007u, 0x1);
+  check_equal(bench.model.shadow(tic::kOffset, 0), -249, "strobed merge");
+
+  const CoefSet set = test_set(1);
+  load_shadow(bench, set);
+  const uint64_t a = bench.write(kCmd, 1).done;
+  const Transfer held = bench.write(0x104, 5);
+  check_equal(held.done, a + 5, "shadow write held to a+5");
+  bench.idle(20);
+  check_equal(bench.model.active(tic::kSkew, 3), set.skew[3], "skew committed");
+
+  const Schedule committed = {
+      [&](uint64_t n) { return n <= a ? CoefSet{} : set; },
+      [&](uint64_t n) { return n <= a ? CoefSet{} : set; }};
+  check(outputs_match(bench, committed, a - 3, a + 10),
+        "outputs switch to the committed set between a+6 and a+7");
+
+  // COMMIT_BUSY from a+1 to a+4, ACTIVE_OFFSET new from a+2, ACTIVE_SKEW
+  // from a+5
+  bench.write(0x108, 0x123);
+  bench.write(0x188, 0x456);
+  const uint64_t second = bench.write(kCmd, 1).done;
+  for (int i = 0; i < 4; ++i) {
+    const Transfer status = bench.read(kStatus);
+    const bool busy = status.rdata & (1u << 2);
+    check(busy == (status.done <= second + 4), "COMMIT_BUSY window");
+  }
+  const Transfer early_offset = bench.read(0x208);
+  check_equal(early_offset.done, second + 10, "bench timing");
+  check_equal(early_offset.rdata, 0x123, "ACTIVE_OFFSET after commit");
+  check_equal(bench.model.active(tic::kSkew, 2), 0x456, "ACTIVE_SKEW");
+  bench.idle(20);
+
+  // BYPASS from the end of b-1, outputs from b+5 use zero coefficients
+  const uint64_t request = bench.write(kModeReq, 2).done;
+  const uint64_t b = request + 2;
+  bench.idle(20);
+  check_equal(bench.model.mode(), 2, "BYPASS in force");
+  CoefSet updated = set;
+  updated.offset[1] = 5;
+  updated.offset[2] = 0x123;
+  updated.skew[2] = 0x456;
+  const Schedule bypass = {
+      [&](uint64_t n) { return n + 1 < b ? updated : CoefSet{}; },
+      [&](uint64_t n) { return n + 1 < b ? updated : CoefSet{}; }};
+  check(outputs_match(bench, bypass, b - 6, b + 10),
+        "outputs switch to bypass at b+5");
+  check_equal(bench.read(0x204).rdata, 5, "ACTIVE kept in BYPASS");
+}
+
+void test_invalid_words() {
+  Bench bench;
+  bench.stimulus = tone;
+  bench.valid = [](uint64_t cycle) {
+    return cycle % 7 != 3 && cycle % 11 != 5;
+  };
+  bench.reset();
+  bench.write(kModeReq, 3);
+  bench.idle(2);
+  const CoefSet set = test_set(3);
+  load_shadow(bench, set);
+  const uint64_t a = bench.write(kCmd, 1).done;
+  bench.idle(60);
+  const Schedule committed = {[&](uint64_t) { return set; },
+                              [&](uint64_t) { return set; }};
+  check(outputs_match(bench, committed, a + 1, a + 50),
+        "invalid words give zero, neighbours see their offset");
+}
+
+void test_restore_and_snapshot() {
+  Bench bench;
+  bench.reset();
+  bench.write(0x014, 1u << 8);
+  bench.write(kModeReq, 3);
+  bench.idle(2);
+  const CoefSet set = test_set(2);
+  load_shadow(bench, set);
+
+  // Mismatch: RESTORE_ERROR set at the end of a+49 and irq one cycle after
+  // it shows. A W1C completing in the deciding cycle loses.
+  bench.write(0x01C, tic::bank_crc(set) ^ 1u);
+  const uint64_t a = bench.write(kCmd, 1u << 4).done;
+  bench.idle(47);
+  check_equal(bench.write(0x010, 1u << 8).done, a + 49, "W1C in a+49");
+  check_equal(bench.read(0x010).rdata, 1u << 8, "event wins over W1C");
+  check(!bench.log.at(a + 50).irq && bench.log.at(a + 51).irq,
+        "irq rises in a+51");
+  bench.write(0x010, 1u << 8);
+  check_equal(bench.read(0x010).rdata, 0, "W1C clears RESTORE_ERROR");
+  check_equal(bench.model.shadow(tic::kGain, 4), 0, "shadow reloaded");
+  check(!bench.log.at(bench.now() - 1).irq, "irq follows the clear");
+
+  // Match: restored set active from a+50, skews from a+53
+  load_shadow(bench, set);
+  bench.write(0x01C, tic::bank_crc(set));
+  const uint64_t r = bench.write(kCmd, 1u << 4).done;
+  const Transfer mode = bench.write(kModeReq, 3);
+  check_equal(mode.done, r + 53, "MODE_REQ held through check and window");
+  check_equal(bench.model.active(tic::kOffset, 7), set.offset[7], "restored");
+
+  // Snapshot of the restored bank, then RELEASE
+  const uint64_t s = bench.write(kCmd, 1u << 2).done;
+  uint64_t valid_from = 0;
+  for (int i = 0; i < 60 && valid_from == 0; ++i) {
+    const Transfer status = bench.read(kStatus);
+    if (status.rdata & (1u << 5)) valid_from = status.done;
+    check(status.rdata & (1u << 4), "lock shows from a+2");
+  }
+  check(valid_from >= s + 49 && valid_from <= s + 52,
+        "SNAP_VALID from a+49 to a+52");
+  check_equal(bench.read(0x018).rdata, tic::bank_crc(set), "SNAP_CRC");
+  check(bench.write(kCmd, 1).error, "COMMIT refused under the lock");
+  check(bench.write(kCmd, 1u << 4).error, "RESTORE refused under the lock");
+  check(bench.write(kCmd, 1u << 2).error, "SNAPSHOT refused under the lock");
+  bench.write(kCmd, 1u << 3);
+  check_equal(bench.read(kStatus).rdata & 0x30u, 0,
+              "RELEASE clears lock and SNAP_VALID");
+
+  // Soft reset under a fresh lock: shadow reloaded, lock gone, next
+  // transfer without wait state
+  bench.write(kCmd, 1u << 2);
+  bench.write(0x100, 77);
+  const uint64_t soft = bench.write(kCmd, 1u << 1).done;
+  const Transfer after = bench.read(0x100);
+  check_equal(after.done, soft + 2, "read after soft reset not held");
+  check_equal(after.rdata, static_cast<uint32_t>(set.offset[0]),
+              "soft reset reloads the shadow");
+  check_equal(bench.read(kStatus).rdata, 3, "soft reset clears the lock");
+}
+
+}  // namespace
+
+int main() {
+  try {
+    test_shifts_and_fields();
+    test_bypass_is_four_x();
+    test_lane_examples();
+    test_differentiator();
+    test_saturation_and_widths();
+    test_crc();
+    test_diff_gain();
+    test_reset_values();
+    test_latency_and_bypass_output();
+    test_commit_and_bypass();
+    test_invalid_words();
+    test_restore_and_snapshot();
+  } catch (const std::exception& error) {
+    std::printf("FAIL: %s\n", error.what());
+    return 1;
+  }
+
+  std::printf("%d checks, %d failed\n", checks, failures);
+  return failures == 0 ? 0 : 1;
+}

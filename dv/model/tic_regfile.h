@@ -1,0 +1,78 @@
+// Register file, stepped per APB transfer
+#ifndef TIC_REGFILE_H
+#define TIC_REGFILE_H
+
+#include <array>
+#include <cstdint>
+
+#include "tic_bank.h"
+#include "tic_model.h"
+
+namespace tic {
+
+// What the calibration side shows the registers. All zero until that side
+// is modelled, which is its state after a reset.
+struct CalibrationStatus {
+  std::array<uint32_t, 3> health{};
+  uint32_t update_count = 0;
+  uint32_t window_count = 0;
+  uint32_t gear = 0;
+  bool update_busy = false;
+  uint32_t irq_events = 0;  // IRQ_STATUS bits raised in this cycle
+};
+
+class RegisterFile {
+ public:
+  // An APB access phase as decoded in the current cycle
+  struct Access {
+    bool ready = false;  // completes in this cycle
+    bool error = false;
+    bool write = false;
+    uint32_t rdata = 0;
+    Sequencer::Request request;  // only for a write that completes cleanly
+    int config_index = -1;       // configuration register written, if any
+    uint32_t config_value = 0;
+    bool irq_enable_write = false;
+    uint32_t irq_enable = 0;
+    uint32_t irq_clear = 0;
+  };
+
+  void reset();
+
+  Access decode(const PortIn& in, const Sequencer& sequencer,
+                const CoefBank& bank,
+                const CalibrationStatus& calibration) const;
+
+  // One clock edge with the access decoded for this cycle
+  void clock(const Access& access, const Sequencer::Events& events,
+             const CalibrationStatus& calibration);
+
+  bool irq() const { return irq_; }
+
+ private:
+  // Read-write configuration registers from UPDATE_CFG to DIV_CFG
+  struct ConfigField {
+    uint32_t offset;
+    uint32_t mask;
+    uint32_t reset;
+  };
+  static constexpr int kConfigRegs = 15;
+  static const std::array<ConfigField, kConfigRegs> kConfig;
+
+  std::array<uint32_t, kConfigRegs> config_{};
+  uint32_t irq_status_ = 0;
+  uint32_t irq_enable_ = 0;
+  bool irq_ = false;
+
+  static int config_index(uint32_t offset);
+  uint32_t read(uint32_t offset, const Sequencer& sequencer,
+                const CoefBank& bank, const CalibrationStatus& calibration,
+                bool& mapped) const;
+  void write(uint32_t offset, uint32_t wdata, uint32_t byte_mask,
+             const Sequencer& sequencer, const CoefBank& bank,
+             Access& access) const;
+};
+
+}  // namespace tic
+
+#endif  // TIC_REGFILE_H
