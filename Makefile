@@ -1,0 +1,166 @@
+# Pecos-TIADC build, checks and synthesis
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+
+# Yosys's abc hangs under a long TMPDIR
+export TMPDIR := /tmp
+
+BUILD := build
+JOBS ?= $(shell nproc)
+TOP ?= tic_top
+
+# File lists
+RTL_F := rtl/tic_rtl.f
+CHECKERS_F := dv/checkers/tic_checkers.f
+f_sources = $(filter %.sv %.svh %.v,$(shell sed -e 's://.*::' $(1) 2>/dev/null))
+RTL_SRC := $(call f_sources,$(RTL_F))
+CHECKERS_SRC := $(call f_sources,$(CHECKERS_F))
+
+TB_CPP := $(wildcard dv/tb/*.cpp)
+MODEL_CPP := $(filter-out dv/model/tic_model_selftest.cpp,$(wildcard dv/model/*.cpp))
+CPP_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h sw/*.h)
+
+.PHONY: all lint lint-synth lint-sim elab tb selftest test synth study clean
+
+all: lint test elab
+
+# Lint
+
+VERILATOR_LINT := verilator --lint-only -Wall --quiet lint/verilator.vlt --top-module tic_top
+SLANG_LINT := slang -q -f lint/slang.f --top tic_top
+
+lint: lint-synth lint-sim
+
+lint-synth:
+	$(VERILATOR_LINT) -DSYNTHESIS -f $(RTL_F)
+	$(SLANG_LINT) -DSYNTHESIS -f $(RTL_F)
+	@echo "lint: synthesis build clean"
+
+lint-sim:
+	$(VERILATOR_LINT) --assert -f $(RTL_F) -f $(CHECKERS_F)
+	$(SLANG_LINT) -f $(RTL_F) -f $(CHECKERS_F)
+	@echo "lint: simulation build clean"
+
+# Elaboration check
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: tic_top, log in $(BUILD)/elab/yosys.log"
+	@yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys > /dev/null 2>&1 \
+	  || { grep -E -A8 ": error:|^Warning:|^ERROR:" $(BUILD)/elab/yosys.log | head -n 40; exit 1; }
+	@echo "elab: no latch, asynchronous flop, logic loop, undriven or multiply driven net"
+
+# Harness and model self-test
+
+TB_DIR := $(BUILD)/tb
+TB_BIN := $(TB_DIR)/Vtic_top
+SELFTEST_BIN := $(BUILD)/selftest/tic_model_selftest
+
+tb: $(TB_BIN)
+selftest: $(SELFTEST_BIN)
+
+$(TB_BIN): $(RTL_F) $(RTL_SRC) $(CHECKERS_F) $(CHECKERS_SRC) $(TB_CPP) $(MODEL_CPP) $(CPP_HEADERS) lint/verilator.vlt
+	@test -n "$(TB_CPP)" || { echo "tb: no harness sources in dv/tb"; exit 1; }
+	@mkdir -p $(TB_DIR)
+	verilator --cc --exe --build --assert -Wall --x-assign unique --x-initial unique \
+	  --quiet -j $(JOBS) --Mdir $(TB_DIR) --top-module tic_top \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
+	  lint/verilator.vlt -f $(RTL_F) -f $(CHECKERS_F) $(abspath $(TB_CPP) $(MODEL_CPP))
+
+$(SELFTEST_BIN): dv/model/tic_model_selftest.cpp $(MODEL_CPP) $(wildcard dv/model/*.h sw/*.h)
+	@mkdir -p $(@D)
+	g++ -std=c++17 -O2 -Wall -o $@ $(filter %.cpp,$^)
+
+# Tests
+#
+# The closing line counts the model self-test, every testlist line and the
+# oracle spur run as one test each. A testlist line that matches the name and
+# seed of a known issue is reported as XFAIL and left out of both counts, or
+# as XPASS and counted as passed.
+
+TESTLIST := dv/tests/testlist.txt
+KNOWN_ISSUES := dv/tests/known_issues.txt
+TEST_DIR := $(BUILD)/test
+ORACLE_DIR := $(BUILD)/oracle
+TEST_TIMEOUT ?= 900
+
+# One testlist line in, one result line out
+define run_test
+name=$$1 seed=$$2
+shift 2
+log=$(TEST_DIR)/$$name.$$seed.log
+rc=0
+timeout -k 10 $(TEST_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed "$$@" +verilator+rand+reset+2 > $$log 2>&1 || rc=$$?
+last=$$(grep -v '^[[:space:]]*$$' $$log | tail -n 1 || true)
+if [ $$rc -eq 0 ] && [[ $$last == PASS* ]]; then
+  verdict=PASS note=
+elif [ $$rc -eq 124 ]; then
+  verdict=FAIL note="timed out after $(TEST_TIMEOUT) s"
+else
+  verdict=FAIL note="exit $$rc: $${last:-no output}"
+fi
+reason=$$(awk -v name=$$name -v seed=$$seed '{ split($$0, part, "#"); split(part[1], key, " ") } key[1] == name && key[2] == seed { sub(/^[ \t]+/, "", part[2]); print part[2] }' $(KNOWN_ISSUES) 2> /dev/null || true)
+if [ -n "$$reason" ]; then
+  verdict=X$$verdict note="known issue: $$reason"
+fi
+echo "$$verdict $$name $$seed$${*:+ $$*}$${note:+  ($$note)}"
+endef
+export run_test
+
+test: $(TB_BIN) $(SELFTEST_BIN)
+	@rm -rf $(TEST_DIR) $(ORACLE_DIR)
+	@mkdir -p $(TEST_DIR)
+	@if [ -f $(KNOWN_ISSUES) ] && grep -v '^[[:space:]]*$$' $(KNOWN_ISSUES) | grep -v '#[[:space:]]*[^[:space:]]'; then \
+	  echo "test: every known issue needs a reason after '#'"; exit 1; fi
+	@sed -e 's/#.*//' -e 's/[[:space:]]*$$//' -e '/^$$/d' $(TESTLIST) > $(TEST_DIR)/lines.txt
+	@test -s $(TEST_DIR)/lines.txt || { echo "test: $(TESTLIST) lists no test"; exit 1; }
+	@{ \
+	  if timeout -k 10 $(TEST_TIMEOUT) $(SELFTEST_BIN) > $(TEST_DIR)/model_selftest.log 2>&1; then echo "PASS model_selftest"; \
+	  else echo "FAIL model_selftest  (see $(TEST_DIR)/model_selftest.log)"; fi; \
+	  xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ < $(TEST_DIR)/lines.txt; \
+	  log=$(TEST_DIR)/oracle.log rc=0; \
+	  timeout -k 10 $(TEST_TIMEOUT) python3 dv/pymodel/oracle.py --sim $(TB_BIN) --work $(ORACLE_DIR) > $$log 2>&1 || rc=$$?; \
+	  closing=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
+	  if [ $$rc -eq 0 ] && [[ $$closing == *" 0 failed" ]]; then echo "PASS oracle  ($$closing)"; \
+	  else echo "FAIL oracle  (exit $$rc, $${closing:-no closing line}, see $$log)"; fi; \
+	} | tee $(TEST_DIR)/results.txt
+	@results=$(TEST_DIR)/results.txt; \
+	passed=$$(grep -c -E '^X?PASS ' $$results || true); \
+	failed=$$(grep -c '^FAIL ' $$results || true); \
+	xfail=$$(grep -c '^XFAIL ' $$results || true); \
+	if grep -q '^XPASS ' $$results; then \
+	  echo "********************************************************************"; \
+	  echo "XPASS: these known issues now pass, take them out of $(KNOWN_ISSUES):"; \
+	  grep '^XPASS ' $$results; \
+	  echo "********************************************************************"; fi; \
+	[ $$xfail -eq 0 ] || echo "XFAIL: $$xfail known issue(s) still fail, counted in neither total"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# Synthesis on ASAP7, TOP selects the unit
+
+SYNTH_WORK := $(abspath $(BUILD)/synth)
+SYNTH_LOGS := $(SYNTH_WORK)/logs/asap7/tic/$(TOP)
+SYNTH_REPORTS := $(SYNTH_WORK)/reports/asap7/tic/$(TOP)
+ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(SYNTH_WORK) FLOW_VARIANT=$(TOP) SYNTH_TOP=$(TOP) NUM_CORES=$(JOBS)
+
+synth:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
+	@mkdir -p $(SYNTH_LOGS)
+	@echo "synth: $(TOP), log in $(SYNTH_LOGS)"
+	@$(ORFS) synth > $(SYNTH_LOGS)/flow.log 2>&1 || { tail -n 30 $(SYNTH_LOGS)/flow.log; exit 1; }
+	@$(ORFS) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=synth_timing > /dev/null 2>&1 \
+	  || { tail -n 30 $(SYNTH_LOGS)/synth_timing.log; exit 1; }
+	@python3 syn/report.py $(SYNTH_REPORTS)/synth_stat.txt $(SYNTH_REPORTS)/synth_timing_wc.rpt $(TOP)
+
+# Algorithm study, outside CI
+
+study:
+	python3 dv/study/run_study.py --out $(BUILD)/study
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,3 @@
+// Every slang warning of the extra group fails lint
+-Wextra
+-Werror

@@ -1,0 +1,32 @@
+# Pecos-TIADC on ASAP7 through OpenROAD-flow-scripts
+
+# Paths are taken from this file, so the flow may run from any folder
+TIC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SYNTH_TOP ?= tic_top
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(SYNTH_TOP)
+export DESIGN_NICKNAME = tic
+export VERILOG_FILES = $(addprefix $(TIC_ROOT)/,$(filter %.sv %.v,$(shell sed -e 's://.*::' $(TIC_ROOT)/rtl/tic_rtl.f)))
+export SDC_FILE = $(TIC_ROOT)/syn/constraint.sdc
+
+# Front end and mapping
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Hierarchical netlist, so cells can be counted by unit. slang names each
+# instance's module after its path, which the flow's keep list cannot match,
+# so we leave the keep size empty and every module is kept.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE :=
+
+# Setup at WC, hold at BC
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Later stages
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
