@@ -1,0 +1,56 @@
+// Everything a test drives the block with
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "tb_apb.h"
+#include "tb_env.h"
+#include "tb_host.h"
+#include "tb_stim.h"
+
+namespace tb {
+
+struct Bench {
+  explicit Bench(const Options& options)
+      : env(options), adc(env), radio(env), apb(env), host(env, apb) {}
+
+  uint64_t cycles(uint64_t fallback) const { return env.options.number("cycles", fallback); }
+
+  Env env;
+  AdcSource adc;
+  RadioControl radio;
+  Apb apb;
+  Host host;
+};
+
+using TestFunction = void (*)(Bench&);
+
+struct TestEntry {
+  const char* name;
+  TestFunction run;
+};
+
+const std::vector<TestEntry>& test_table();
+
+// Correction path
+void test_random_coef(Bench& bench);
+void test_latency_modes(Bench& bench);
+void test_commit_atomic(Bench& bench);
+void test_saturation(Bench& bench);
+void test_valid_gaps(Bench& bench);
+void test_rst_mid_traffic(Bench& bench);
+void test_stream(Bench& bench);
+
+// Registers and modes
+void test_reg_reset_access(Bench& bench);
+void test_reg_pstrb(Bench& bench);
+void test_reg_pslverr(Bench& bench);
+void test_fg_load_commit(Bench& bench);
+void test_mode_changes(Bench& bench);
+void test_soft_reset(Bench& bench);
+void test_snapshot_restore(Bench& bench);
+void test_irq(Bench& bench);
+void test_random_apb(Bench& bench);
+
+}  // namespace tb

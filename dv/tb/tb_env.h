@@ -1,0 +1,135 @@
+// Lock-step cycle loop of the RTL and the reference model
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "tb_ref.h"
+#include "tic_model.h"
+
+class Vtic_top;
+class VerilatedContext;
+
+namespace tb {
+
+class TestFailure : public std::runtime_error {
+ public:
+  using std::runtime_error::runtime_error;
+};
+
+[[noreturn]] void fail(const std::string& message);
+std::string hex(uint32_t value);
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  std::map<std::string, std::string> plusargs;
+  int argc = 0;
+  char** argv = nullptr;
+
+  bool has(const std::string& key) const;
+  std::string text(const std::string& key) const;
+  uint64_t number(const std::string& key, uint64_t fallback) const;
+};
+
+struct Cycle {
+  uint64_t number = 0;
+  tic::PortIn in;
+  tic::PortOut seen;
+  tic::PortOut expected;
+  bool compared = false;
+};
+
+// APB outputs that the specification bounds instead of fixing
+struct ApbRelax {
+  bool pready = false;
+  bool prdata = false;
+  uint32_t prdata_mask = 0xFFFFFFFFu;
+};
+
+class Env {
+ public:
+  explicit Env(const Options& options);
+  ~Env();
+  Env(const Env&) = delete;
+  Env& operator=(const Env&) = delete;
+
+  const Options& options;
+  std::mt19937_64 rng;
+  tic::PortIn in;
+  tic::Model model;
+
+  // Cycle loop
+  void step();
+  void step(uint64_t count);
+  uint64_t cycle() const { return cycle_; }
+  const Cycle& last() const { return history_.back(); }
+  const Cycle& past(unsigned age) const;
+  size_t depth() const { return history_.size(); }
+  bool comparing() const { return comparing_; }
+  void set_limit(uint64_t cycles) { limit_ = cycles; }
+
+  // Runs the final blocks of the RTL, whose checks count too
+  void finish();
+
+  // Reset
+  bool reset_at(uint64_t cycle) const;
+  void schedule_reset(uint64_t first, uint64_t count);
+  void reset(uint64_t count);
+
+  // Background drivers run before each cycle, monitors after it
+  using Hook = std::function<void(Env&)>;
+  int add_driver(Hook hook);
+  int add_monitor(Hook hook);
+  void remove(int id);
+
+  // SNAPSHOT completion, whose walk the specification bounds rather than fixes
+  uint64_t snapshot_done() const { return snapshot_done_; }
+
+  // Random helpers
+  uint64_t uniform(uint64_t low, uint64_t high);
+  int64_t uniform_signed(int64_t low, int64_t high);
+  bool chance(double probability);
+
+  uint64_t compared_cycles() const { return compared_cycles_; }
+
+ private:
+  struct Entry {
+    int id;
+    Hook hook;
+  };
+
+  void drive();
+  void sample(tic::PortOut& seen) const;
+  void compare(const Cycle& cycle);
+  ApbRelax relax(const Cycle& cycle) const;
+  void track_snapshot(const Cycle& cycle);
+  void trace(const Cycle& cycle) const;
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtic_top> top_;
+  std::deque<Cycle> history_;
+  std::vector<Entry> drivers_;
+  std::vector<Entry> monitors_;
+  std::vector<std::pair<uint64_t, uint64_t>> resets_;
+  int next_id_ = 1;
+  uint64_t cycle_ = 0;
+  uint64_t limit_ = 10'000'000;
+  uint64_t low_run_ = 0;
+  uint64_t compared_cycles_ = 0;
+  uint64_t snapshot_done_ = 0;
+  bool snapshot_seen_ = false;
+  bool comparing_ = false;
+  bool finished_ = false;
+  uint64_t trace_from_ = UINT64_MAX;
+  uint64_t trace_to_ = 0;
+};
+
+}  // namespace tb

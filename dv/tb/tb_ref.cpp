@@ -1,0 +1,199 @@
+#include "tb_ref.h"
+
+#include <algorithm>
+
+#include "tic_regs.h"
+
+namespace tb {
+
+namespace {
+
+constexpr std::array<int32_t, 8> kTaps = {247, -111, 62, -36, 20, -10, 4, -1};
+
+int64_t shift_floor(int64_t value, int bits) {
+  // Arithmetic shift on a signed value rounds towards minus infinity.
+  return value >> bits;
+}
+
+}  // namespace
+
+int32_t sign_extend(uint32_t value, int bits) {
+  const uint32_t sign = 1u << (bits - 1);
+  const uint32_t field = value & ((1u << bits) - 1u);
+  return static_cast<int32_t>(field ^ sign) - static_cast<int32_t>(sign);
+}
+
+int field_bits(tic::CoefKind kind) {
+  switch (kind) {
+    case tic::kOffset:
+      return TIC_OFFSET_BITS;
+    case tic::kGain:
+      return TIC_GAIN_BITS;
+    default:
+      return TIC_SKEW_BITS;
+  }
+}
+
+int32_t coef_min(tic::CoefKind kind) { return -(1 << (field_bits(kind) - 1)); }
+int32_t coef_max(tic::CoefKind kind) { return (1 << (field_bits(kind) - 1)) - 1; }
+
+int32_t coef_value(const tic::CoefSet& set, tic::CoefKind kind, int lane) {
+  switch (kind) {
+    case tic::kOffset:
+      return set.offset[lane];
+    case tic::kGain:
+      return set.gain[lane];
+    default:
+      return set.skew[lane];
+  }
+}
+
+void set_coef(tic::CoefSet& set, tic::CoefKind kind, int lane, int32_t value) {
+  switch (kind) {
+    case tic::kOffset:
+      set.offset[lane] = value;
+      break;
+    case tic::kGain:
+      set.gain[lane] = value;
+      break;
+    default:
+      set.skew[lane] = value;
+      break;
+  }
+}
+
+bool same_set(const tic::CoefSet& a, const tic::CoefSet& b) {
+  return a.offset == b.offset && a.gain == b.gain && a.skew == b.skew;
+}
+
+LaneStage gain_offset(const Word& x, bool valid, const tic::CoefSet& set) {
+  LaneStage stage;
+  for (int k = 0; k < tic::kLanes; ++k) {
+    const int64_t sample = valid ? x[k] : 0;
+    const int64_t gain = 32768 + shift_floor(set.gain[k], 1);
+    stage.u[k] = static_cast<int32_t>(shift_floor(sample * gain, 9) - set.offset[k]);
+    stage.r[k] = static_cast<int32_t>(shift_floor(stage.u[k], 8));
+  }
+  return stage;
+}
+
+Word correct(const LaneStage& previous, const LaneStage& current, const LaneStage& next,
+             const tic::CoefSet& set) {
+  // Three words of r in stream order, the current word in the middle
+  std::array<int32_t, 3 * tic::kLanes> stream{};
+  for (int k = 0; k < tic::kLanes; ++k) {
+    stream[k] = previous.r[k];
+    stream[tic::kLanes + k] = current.r[k];
+    stream[2 * tic::kLanes + k] = next.r[k];
+  }
+
+  Word y{};
+  for (int k = 0; k < tic::kLanes; ++k) {
+    const int m = tic::kLanes + k;
+    int64_t d = 0;
+    for (int j = 1; j <= 8; ++j) {
+      d += static_cast<int64_t>(kTaps[j - 1]) * (stream[m + j] - stream[m - j]);
+    }
+    const int64_t dr = shift_floor(d + 128, 8);
+    const int64_t skew = shift_floor(set.skew[k], 1);
+    const int64_t a = static_cast<int64_t>(current.u[k]) * 512 - skew * dr + 4096;
+    y[k] = static_cast<int32_t>(std::clamp<int64_t>(shift_floor(a, 13), kOutMin, kOutMax));
+  }
+  return y;
+}
+
+uint32_t crc_bitserial(const tic::CoefSet& set) {
+  std::vector<int32_t> words;
+  words.insert(words.end(), set.offset.begin(), set.offset.end());
+  words.insert(words.end(), set.gain.begin(), set.gain.end());
+  words.insert(words.end(), set.skew.begin(), set.skew.end());
+
+  uint32_t crc = TIC_CRC_INIT;
+  for (const int32_t value : words) {
+    const uint32_t word = static_cast<uint32_t>(value) & 0xFFFFu;
+    for (int bit = 15; bit >= 0; --bit) {
+      const uint32_t feedback = (crc >> 31) ^ ((word >> bit) & 1u);
+      crc <<= 1;
+      if (feedback) crc ^= TIC_CRC_POLY;
+    }
+  }
+  return crc;
+}
+
+const std::vector<Register>& control_registers() {
+  // Reset values from the register header, defined bits from the register map
+  static const std::vector<Register> registers = {
+      {TIC_REG_ID, "ID", Access::kReadOnly, TIC_ID_VALUE, 0xFFFFFFFFu},
+      {TIC_REG_MODE_REQ, "MODE_REQ", Access::kReadWrite, TIC_MODE_FREEZE, 0x3u},
+      {TIC_REG_STATUS, "STATUS", Access::kReadOnly, 0, 0xFFu},
+      {TIC_REG_CMD, "CMD", Access::kWriteOnly, 0, 0x1Fu},
+      {TIC_REG_IRQ_STATUS, "IRQ_STATUS", Access::kWriteOneClear, 0, TIC_IRQ_MASK},
+      {TIC_REG_IRQ_ENABLE, "IRQ_ENABLE", Access::kReadWrite, 0, TIC_IRQ_MASK},
+      {TIC_REG_SNAP_CRC, "SNAP_CRC", Access::kReadOnly, 0, 0xFFFFFFFFu},
+      {TIC_REG_RESTORE_CRC, "RESTORE_CRC", Access::kReadWrite, 0, 0xFFFFFFFFu},
+      {TIC_REG_UPDATE_CFG, "UPDATE_CFG", Access::kReadWrite, TIC_RESET_UPDATE_CFG,
+       TIC_UPDATE_CFG_LOG_WINDOWS_MASK | TIC_UPDATE_CFG_LOOP_ENABLE_MASK},
+      {TIC_REG_OFFSET_STEP, "OFFSET_STEP", Access::kReadWrite, TIC_RESET_STEP, 0x1FFF1F1Fu},
+      {TIC_REG_GAIN_STEP, "GAIN_STEP", Access::kReadWrite, TIC_RESET_STEP, 0x1FFF1F1Fu},
+      {TIC_REG_SKEW_STEP, "SKEW_STEP", Access::kReadWrite, TIC_RESET_STEP, 0x1FFF1F1Fu},
+      {TIC_REG_OFFSET_STEP_MAX, "OFFSET_STEP_MAX", Access::kReadWrite, TIC_RESET_STEP_MAX, 0xFFFFu},
+      {TIC_REG_GAIN_STEP_MAX, "GAIN_STEP_MAX", Access::kReadWrite, TIC_RESET_STEP_MAX, 0xFFFFu},
+      {TIC_REG_SKEW_STEP_MAX, "SKEW_STEP_MAX", Access::kReadWrite, TIC_RESET_STEP_MAX, 0xFFFFu},
+      {TIC_REG_QUAL_LEVEL, "QUAL_LEVEL", Access::kReadWrite, TIC_RESET_QUAL_LEVEL, 0xFFFu},
+      {TIC_REG_POWER_FLOOR, "POWER_FLOOR", Access::kReadWrite, TIC_RESET_POWER_FLOOR, 0xFFFFFFu},
+      {TIC_REG_CLIP_CFG, "CLIP_CFG", Access::kReadWrite, TIC_RESET_CLIP_CFG, 0x1Fu},
+      {TIC_REG_FREEZE_CFG, "FREEZE_CFG", Access::kReadWrite, TIC_RESET_FREEZE_CFG, 0x1F1F1Fu},
+      {TIC_REG_HOLDOFF, "HOLDOFF", Access::kReadWrite, TIC_RESET_HOLDOFF, 0xFFFFFFFFu},
+      {TIC_REG_STARVE_LIMIT, "STARVE_LIMIT", Access::kReadWrite, TIC_RESET_STARVE_LIMIT, 0xFFFFFFu},
+      {TIC_REG_CONV_CFG, "CONV_CFG", Access::kReadWrite, TIC_RESET_CONV_CFG, 0xFFFFFFu},
+      {TIC_REG_DIV_CFG, "DIV_CFG", Access::kReadWrite, TIC_RESET_DIV_CFG, 0xFFFFFFu},
+      {TIC_REG_HEALTH_OFFSET, "HEALTH_OFFSET", Access::kReadOnly, 0, 0xFFFFFFFFu},
+      {TIC_REG_HEALTH_GAIN, "HEALTH_GAIN", Access::kReadOnly, 0, 0xFFFFFFFFu},
+      {TIC_REG_HEALTH_SKEW, "HEALTH_SKEW", Access::kReadOnly, 0, 0xFFFFFFFFu},
+      {TIC_REG_UPDATE_COUNT, "UPDATE_COUNT", Access::kReadOnly, 0, 0xFFFFFFFFu},
+      {TIC_REG_WINDOW_COUNT, "WINDOW_COUNT", Access::kReadOnly, 0, 0xFFFFFFFFu},
+      {TIC_REG_GEAR, "GEAR", Access::kReadOnly, 0, 0x1F1F1Fu},
+  };
+  return registers;
+}
+
+const Register* find_register(uint32_t addr) {
+  for (const Register& reg : control_registers()) {
+    if (reg.addr == (addr & ~3u)) return &reg;
+  }
+  return nullptr;
+}
+
+bool coef_register(uint32_t addr, bool* active, tic::CoefKind* kind, int* lane) {
+  const uint32_t word = addr & 0xFFCu;
+  for (const bool is_active : {false, true}) {
+    for (const tic::CoefKind each : {tic::kOffset, tic::kGain, tic::kSkew}) {
+      const uint32_t base = coef_addr(is_active, each, 0);
+      if (word >= base && word < base + 4u * tic::kLanes) {
+        if (active) *active = is_active;
+        if (kind) *kind = each;
+        if (lane) *lane = static_cast<int>((word - base) / 4u);
+        return true;
+      }
+    }
+  }
+  return false;
+}
+
+bool mapped(uint32_t addr) {
+  return find_register(addr) != nullptr || coef_register(addr, nullptr, nullptr, nullptr);
+}
+
+uint32_t coef_addr(bool active, tic::CoefKind kind, int lane) {
+  const uint32_t k = static_cast<uint32_t>(lane);
+  switch (kind) {
+    case tic::kOffset:
+      return active ? TIC_REG_ACTIVE_OFFSET(k) : TIC_REG_SHADOW_OFFSET(k);
+    case tic::kGain:
+      return active ? TIC_REG_ACTIVE_GAIN(k) : TIC_REG_SHADOW_GAIN(k);
+    default:
+      return active ? TIC_REG_ACTIVE_SKEW(k) : TIC_REG_SHADOW_SKEW(k);
+  }
+}
+
+}  // namespace tb
