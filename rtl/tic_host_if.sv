@@ -2,7 +2,9 @@
 //
 // cmd carries one-cycle pulses in the cycle after the CMD write completes.
 // coef_wr is a strobe in the cycle the shadow write completes; the register
-// block has already merged the byte strobes into coef_wdata.
+// block has already merged the byte strobes into coef_wdata. coef_busy is high
+// while a CRC walk or the loop engine holds the bank's read port, so
+// coef_rdata does not follow the host's address.
 
 interface tic_host_if;
   import tic_pkg::*;
@@ -17,6 +19,7 @@ interface tic_host_if;
   logic [LaneIdxWidth-1:0] coef_lane;
   logic [CoefWidth-1:0] coef_wdata;
   logic [CoefWidth-1:0] coef_rdata;
+  logic coef_busy;
 
   mode_e mode;
   logic commit_busy;
@@ -38,6 +41,7 @@ interface tic_host_if;
       output coef_lane,
       output coef_wdata,
       input coef_rdata,
+      input coef_busy,
       input mode,
       input commit_busy,
       input restore_busy,
@@ -59,6 +63,7 @@ interface tic_host_if;
       input coef_lane,
       input coef_wdata,
       output coef_rdata,
+      output coef_busy,
       output mode,
       output commit_busy,
       output restore_busy,
