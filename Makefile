@@ -140,6 +140,20 @@ test: $(TB_BIN) $(SELFTEST_BIN)
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
+# Mutant suite
+#
+# Each row of the table plants one fault in its own copy of the RTL, builds
+# the harness against the copy with the tb recipe and runs the row's test. A
+# killed mutant counts as passed.
+
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_DIR := $(BUILD)/mutants
+
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --testlist $(TESTLIST) --rtl-f $(RTL_F) \
+	  --out $(MUTANT_DIR) --jobs $(JOBS)
+
 # Synthesis on ASAP7, TOP selects the unit
 
 SYNTH_WORK := $(abspath $(BUILD)/synth)
