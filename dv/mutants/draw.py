@@ -550,7 +550,7 @@ def main():
     if any(wanted.values()):
         sys.exit(f"draw: too few eligible lines, still short of {wanted}")
 
-    first = len(rows) + 1
+    first = max((int(row["id"][1:]) for row in rows), default=0) + 1
     version = subprocess.run(["shuf", "--version"], capture_output=True,
                              text=True).stdout.splitlines()[0]
     with args.table.open("a") as table:
@@ -585,8 +585,8 @@ HEADER = """\
 # A row leaves the table only if it does not build or its line is gone, and
 # later draws only add rows. The test column names the testlist entry expected
 # to catch the fault, chosen before any run. A row that survives either gets a
-# new test or is proved equivalent with eqy, in which case its waiver column
-# gives the reason. At most two rows are waived.
+# new test, is proved equivalent with eqy, or is waived with its reason in the
+# waiver column. At most two rows are waived.
 #
 """
 
