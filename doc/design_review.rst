@@ -133,9 +133,10 @@ Budgets
      - At full precision the correction path comes to about 51,000 cells,
        over the whole block's budget.
      - high
-     - The lanes apply gain and skew one bit coarser than stored, the
-       differentiator runs on u floored to 4 LSB, and the skew product takes
-       the derivative rounded to 13 bits.
+     - The lanes apply gain one bit and skew two bits coarser than stored,
+       the differentiator runs on u floored to 8 LSB with no separate
+       pre-subtraction, and the skew product takes the derivative rounded to
+       11 bits. The count is still over budget (see the known issues).
      - ``make synth``
    * - B2
      - With noise filling m·fs/16 the lane means learn the noise's own

@@ -159,36 +159,41 @@ input word n, with ``x`` the input sample (forced to zero in a word whose
 
    ga = g >>> 1                                   11 bits, LSB 2^-15
    u  = ((x * (32768 + ga)) >>> 9) - o            19 bits, LSB 2^-6 LSB
-   r  = u >>> 8                                   11 bits, LSB 4 LSB
+   r  = u >>> 9                                   10 bits, LSB 8 LSB
 
-   d  = sum over j = 1..8 of h_j * (r[m+j] - r[m-j])       21 bits
+   d  = sum over j = 1..8 of h_j * (r[m+j] - r[m-j])       20 bits
    h  = 247, -111, 62, -36, 20, -10, 4, -1                  (h_1 .. h_8)
-   dr = (d + 128) >>> 8                           13 bits
+   dr = (d + 256) >>> 9                           11 bits, LSB 16 LSB / Ts
 
-   ta = t >>> 1                                   11 bits, LSB 2^-17 Ts
-   a  = (u * 512) - (ta * dr) + 4096
-   y  = sat(a >>> 13, -8192, 8191)                14 bits, LSB 1/4 LSB
+   ta = t >>> 2                                   10 bits, LSB 2^-16 Ts
+   a  = (u * 64) - (ta * dr) + 512
+   y  = sat(a >>> 10, -8192, 8191)                14 bits, LSB 1/4 LSB
 
-Here ``m = 16n + k`` and ``r[m]`` is the rounded ``u`` of stream sample m,
+Here ``m = 16n + k`` and ``r[m]`` is the floored ``u`` of stream sample m,
 whatever word it belongs to. The differentiator of lanes 8 to 15 reaches into
 the next input word and that of lanes 0 to 7 into the previous one. Every
 intermediate value fits its width, so no other rounding or wrap takes place.
+The floor of ``r`` adds the same bias to every sample, which the
+antisymmetric taps cancel exactly.
 
 The differentiator is antisymmetric, so its phase is exactly 90 degrees. Its
-gain ``|D(w)| / w`` over 0.02 to 0.40 fs stays within ±0.73% of its mean, and
-after the shift by 8 that mean is K = 0.99898. One skew LSB therefore moves a
-lane's corrected sampling instant by K × 2^-18 Ts. The loop learns ``t`` through the
+gain ``|D(w)| / w`` over 0.02 to 0.40 fs stays within ±0.73% of its mean,
+which is 256 K with K = 0.99898. One skew LSB therefore moves a lane's
+corrected sampling instant by K × 2^-18 Ts. The loop learns ``t`` through the
 same path, so K only matters to a host that loads skew values computed from a
 measured delay.
 
-The lanes apply gain and skew on grids one bit coarser than the bank holds.
-A lane-to-lane difference in the discarded bit moves an image by less than
-2^-16 (gain) and 2^-17 Ts times the signal's angular frequency (skew), both
-below -90 dBc.
+The lanes apply gain one bit and skew two bits coarser than the bank holds,
+and the differentiator works on ``u`` floored to 8 LSB. These widths were
+chosen for area. A lane-to-lane difference in the discarded gain bit moves an
+image by less than 2^-16 (-96 dBc), and in the discarded skew bits by less
+than 2^-16 Ts times the signal's angular frequency (-88 dBc at 0.40 fs). The
+coarse derivative is good to about 8 LSB/Ts, and once scaled by the skew this
+stays below 0.07 LSB at the output.
 
 Invalid words. ``x`` is forced to zero in a word whose ``adc_valid`` is low,
 and the output word is zero with ``out_valid`` low. The neighbours of such a
-word still see its ``r = (-o) >>> 8`` in their differentiator. Software
+word still see its ``r = (-o) >>> 9`` in their differentiator. Software
 that needs clean output after a gap discards the word on each side.
 
 Latency. A word presented in cycle c appears on ``out_data`` in cycle c+6,
@@ -327,7 +332,10 @@ PREADY stays low until the condition has cleared:
 * a write to a SHADOW register, CMD or MODE_REQ while a commit window or a
   restore check is in flight;
 * a read of a SHADOW or ACTIVE register while a CRC walk (snapshot or restore)
-  or the loop engine is reading the bank.
+  or the loop engine is reading the bank;
+* a write to a SHADOW register with exactly one of PSTRB[1:0] high in the same
+  case, because the byte merge reads the current value through the bank's
+  single read port.
 
 A transfer fails with PSLVERR high in its completing cycle, and changes
 nothing, when it
@@ -639,6 +647,11 @@ Requests that meet
        reloaded from the active bank.
    * - Coefficient read against a CRC walk or loop bank read
      - The read is held until the bank's read port is free.
+   * - SHADOW write with exactly one of PSTRB[1:0] high against a CRC walk or
+       loop bank read
+     - The write is held until the bank's read port is free, then merged
+       with the current value. Writes with both or neither of PSTRB[1:0]
+       high need no merge read and are not held by this rule.
    * - Calibration event and a W1C write to the same IRQ_STATUS bit
      - The bit stays set.
    * - APB access in the first cycle after ``rst_n`` or a soft reset

@@ -21,22 +21,22 @@ package tic_pkg;
 
   // Coefficients as applied by the lanes
   localparam int unsigned GainApplyWidth = GainWidth - 1;  // g >>> 1, LSB 2^-15
-  localparam int unsigned SkewApplyWidth = SkewWidth - 1;  // t >>> 1, LSB 2^-17 Ts
+  localparam int unsigned SkewApplyWidth = SkewWidth - 2;  // t >>> 2, LSB 2^-16 Ts
   localparam int unsigned GainUnityShift = 15;
 
   // Correction pipeline
   localparam int unsigned UFracBits = 6;  // u carries 2^-6 input LSB
   localparam int unsigned UWidth = 19;
   localparam int unsigned GainProductShift = GainUnityShift - UFracBits;  // 9
-  localparam int unsigned DiffInShift = 8;  // u to 4 input LSB, floor
-  localparam int unsigned DiffInWidth = 11;
+  localparam int unsigned DiffInShift = 9;  // u to 8 input LSB, floor
+  localparam int unsigned DiffInWidth = 10;
   localparam int unsigned DiffTaps = 8;
-  localparam int unsigned DiffSumWidth = 21;
-  localparam int unsigned DerivShift = 8;
-  localparam int unsigned DerivWidth = 13;
+  localparam int unsigned DiffSumWidth = 20;
+  localparam int unsigned DerivShift = 9;
+  localparam int unsigned DerivWidth = 11;
   localparam int unsigned SkewProductWidth = SkewApplyWidth + DerivWidth;
-  localparam int unsigned SkewAlignShift = 9;  // u to the product's 2^-15 LSB
-  localparam int unsigned OutRoundShift = 13;  // 2^-15 to 2^-2
+  localparam int unsigned SkewAlignShift = 6;  // u to the product's 2^-12 LSB
+  localparam int unsigned OutRoundShift = 10;  // 2^-12 to 2^-2
   localparam int unsigned AccWidth = UWidth + SkewAlignShift + 1;
 
   // Differentiator taps h1..h8, antisymmetric about the centre sample

@@ -1,10 +1,11 @@
 // Differentiator of one lane
 //
-// We take the eight differences r[m+j] - r[m-j] first, which halves the rows
-// of the antisymmetric filter, and weight them by the taps written as
-// canonical signed digits. A tap whose digits are mostly negative takes the
-// difference the other way round, so fewer rows need inverting. The rows,
-// their sign corrections and the rounding half all meet in one adder tree.
+// We weight r[m+j] - r[m-j] by the taps written as canonical signed digits.
+// Every digit adds one sample and subtracts the other as two rows, and a
+// single adder tree takes all rows, their sign corrections and the rounding
+// half. Forming the eight differences first would halve the rows, but its
+// eight carry-propagate subtractors cost more area and delay than the rows
+// they save.
 
 module tic_skew_diff
   import tic_pkg::*;
@@ -18,13 +19,12 @@ module tic_skew_diff
     output logic [DerivWidth-1:0] deriv
 );
 
-  localparam int unsigned DiffWidth = DiffInWidth + 1;
   localparam int unsigned NumDigits = 16;
 
-  // Taps as signed powers of two
-  localparam int unsigned DigitTap[NumDigits] = '{0, 0, 0, 1, 1, 1, 2, 2, 3, 3, 4, 4, 5, 5, 6, 7};
-  localparam int unsigned DigitShift[NumDigits] = '{8, 3, 0, 7, 4, 0, 6, 1, 5, 2, 4, 2, 3, 1, 2, 0};
-  localparam bit DigitMinus[NumDigits] = '{0, 1, 1, 1, 0, 0, 0, 1, 1, 1, 0, 0, 1, 1, 0, 1};
+  // Taps as signed powers of two, heaviest digit first
+  localparam int unsigned DigitTap[NumDigits] = '{0, 1, 2, 3, 1, 4, 0, 5, 3, 4, 6, 2, 5, 0, 1, 7};
+  localparam int unsigned DigitShift[NumDigits] = '{8, 7, 6, 5, 4, 4, 3, 3, 2, 2, 2, 1, 1, 0, 0, 0};
+  localparam bit DigitMinus[NumDigits] = '{0, 1, 0, 1, 0, 0, 1, 1, 1, 0, 0, 1, 1, 1, 0, 1};
 
   function automatic int signed tap_value(int unsigned tap);
     int signed value;
@@ -37,32 +37,14 @@ module tic_skew_diff
     return value;
   endfunction
 
-  function automatic logic [DiffTaps-1:0] reversed_taps();
-    logic [DiffTaps-1:0] reversed;
-    for (int tap = 0; tap < DiffTaps; tap++) begin
-      int balance;
-      balance = 0;
-      for (int i = 0; i < NumDigits; i++) begin
-        if (DigitTap[i] == tap) begin
-          balance += DigitMinus[i] ? 1 : -1;
-        end
-      end
-      reversed[tap] = balance > 0;
-    end
-    return reversed;
-  endfunction
-
-  localparam logic [DiffTaps-1:0] Reversed = reversed_taps();
-
-  // Sign corrections of the rows and the rounding half
+  // Sign corrections of the rows, the +1 of every subtracted row and the
+  // rounding half
   function automatic logic [DiffSumWidth-1:0] sign_constant();
     logic [DiffSumWidth-1:0] value;
     value = DiffSumWidth'(1) << (DerivShift - 1);
     for (int i = 0; i < NumDigits; i++) begin
-      if (DigitMinus[i] != Reversed[DigitTap[i]]) begin
-        value = value + (DiffSumWidth'(1) << DigitShift[i]);
-      end
-      value = value - (DiffSumWidth'(1) << (DiffWidth - 1 + DigitShift[i]));
+      value = value + (DiffSumWidth'(1) << DigitShift[i]);
+      value = value - (DiffSumWidth'(2) << (DiffInWidth - 1 + DigitShift[i]));
     end
     return value;
   endfunction
@@ -75,30 +57,27 @@ module tic_skew_diff
     end
   end
 
-  logic [DiffTaps-1:0][DiffWidth-1:0] diff;
+  // The taps add up to 491 in magnitude, so |d| < 2^19 for any r and the sum
+  // never wraps
   logic [DiffSumWidth-1:0] sum;
-
-  // Differences across the centre sample
-  always_comb begin
-    for (int j = 0; j < DiffTaps; j++) begin
-      if (Reversed[j]) begin
-        diff[j] = DiffWidth'($signed(r_early[j])) - DiffWidth'($signed(r_late[j]));
-      end else begin
-        diff[j] = DiffWidth'($signed(r_late[j])) - DiffWidth'($signed(r_early[j]));
-      end
-    end
-  end
 
   // Weighted sum
   always_comb begin
     sum = SignConstant;
     for (int i = 0; i < NumDigits; i++) begin
-      logic [DiffWidth-1:0] row;
-      row = diff[DigitTap[i]];
-      if (DigitMinus[i] != Reversed[DigitTap[i]]) begin
-        row = ~row;
+      logic [DiffInWidth-1:0] added;
+      logic [DiffInWidth-1:0] subtracted;
+
+      if (DigitMinus[i]) begin
+        added = r_early[DigitTap[i]];
+        subtracted = ~r_late[DigitTap[i]];
+      end else begin
+        added = r_late[DigitTap[i]];
+        subtracted = ~r_early[DigitTap[i]];
       end
-      sum = sum + (DiffSumWidth'({~row[DiffWidth-1], row[DiffWidth-2:0]}) << DigitShift[i]);
+      sum = sum + (DiffSumWidth'({~added[DiffInWidth-1], added[DiffInWidth-2:0]}) << DigitShift[i])
+          + (DiffSumWidth'({~subtracted[DiffInWidth-1], subtracted[DiffInWidth-2:0]})
+          << DigitShift[i]);
     end
   end
 

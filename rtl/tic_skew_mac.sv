@@ -1,6 +1,6 @@
 // Skew product and output stage of one lane
 //
-// The first stage forms a = u * 512 + 4096 - ta * dr in one adder tree: ta is
+// The first stage forms a = u * 64 + 512 - ta * dr in one adder tree: ta is
 // radix-4 Booth recoded with every digit negated, which gives the rows of
 // -ta * dr directly, and u and the rounding constant ride along as extra rows.
 // Only the bits above the rounding shift are registered. The second stage
@@ -19,11 +19,13 @@ module tic_skew_mac
     output logic [OutWidth-1:0] y
 );
 
-  // |a| < 2^27 for every u, ta and dr in range, so the sum needs no bit above
-  // u * 512 and the held value is one bit wider than the output
+  // |a| < 2^24 for every u, ta and dr in range, so the sum needs no bit above
+  // u * 64 and the held value is one bit wider than the output
   localparam int unsigned SumWidth = UWidth + SkewAlignShift;
   localparam int unsigned HeldWidth = SumWidth - OutRoundShift;
+  localparam int unsigned SkewDropBits = SkewWidth - SkewApplyWidth;
   localparam int unsigned NumDigits = (SkewApplyWidth + 1) / 2;
+  localparam int unsigned MultiplierWidth = 2 * NumDigits + 1;
   localparam int unsigned RowWidth = DerivWidth + 1;
   localparam int signed OutMax = 2 ** (OutWidth - 1) - 1;
 
@@ -41,15 +43,21 @@ module tic_skew_mac
 
   localparam logic [SumWidth-1:0] SignConstant = sign_constant();
 
-  logic [SkewApplyWidth+1:0] multiplier;
+  logic signed [MultiplierWidth-2:0] skew_applied;
+  logic [MultiplierWidth-1:0] multiplier;
   logic [RowWidth-1:0] multiplicand;
   logic [SumWidth-1:0] sum;
   logic [HeldWidth-1:0] held;
   logic overflow;
+  logic unused_skew;
 
-  // ta = t >>> 1, sign extended by one bit and with a zero below the LSB
-  assign multiplier   = {skew[SkewWidth-1], skew[SkewWidth-1:1], 1'b0};
+  // ta = t >>> 2 on whole Booth digits, with a zero below the LSB
+  assign skew_applied = $signed(skew[SkewWidth-1:SkewDropBits]);
+  assign multiplier   = {skew_applied, 1'b0};
   assign multiplicand = {deriv[DerivWidth-1], deriv};
+
+  // The bank holds the skew two bits finer than the lanes apply it
+  assign unused_skew  = ^skew[SkewDropBits-1:0];
 
   always_comb begin
     sum = SignConstant;

@@ -33,7 +33,7 @@ int32_t gain_stage(int32_t x, int32_t offset, int32_t gain) {
 }
 
 int32_t diff_input(int32_t u) {
-  return static_cast<int32_t>(shift_right(u, 8));
+  return static_cast<int32_t>(shift_right(u, 9));
 }
 
 int32_t diff_output(const DiffWindow& r) {
@@ -41,13 +41,13 @@ int32_t diff_output(const DiffWindow& r) {
   for (int j = 1; j <= kDiffTaps; ++j) {
     sum += int64_t{kDiffTap[j - 1]} * (r[kDiffTaps + j] - r[kDiffTaps - j]);
   }
-  return static_cast<int32_t>(shift_right(sum + 128, 8));
+  return static_cast<int32_t>(shift_right(sum + 256, 9));
 }
 
 int32_t skew_stage(int32_t u, int32_t dr, int32_t skew) {
-  const int64_t skew_applied = shift_right(skew, 1);
-  const int64_t acc = int64_t{u} * 512 - skew_applied * dr + 4096;
-  const int64_t y = shift_right(acc, 13);
+  const int64_t skew_applied = shift_right(skew, 2);
+  const int64_t acc = int64_t{u} * 64 - skew_applied * dr + 512;
+  const int64_t y = shift_right(acc, 10);
   return static_cast<int32_t>(std::clamp<int64_t>(y, kOutMin, kOutMax));
 }
 

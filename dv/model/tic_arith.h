@@ -42,7 +42,7 @@ int coef_bits(CoefKind kind);
 // Gain and offset of one sample: u, LSB 2^-6 input LSB
 int32_t gain_stage(int32_t x, int32_t offset, int32_t gain);
 
-// Differentiator input: r = u >>> 8
+// Differentiator input: r = u >>> 9, LSB 8 input LSB
 int32_t diff_input(int32_t u);
 
 // Differentiator output dr for the centre of r[m-8..m+8]

@@ -44,7 +44,7 @@ class Coefficients:
 
     def applied_skew_ts(self) -> np.ndarray:
         """Skew removed per unit differentiator gain, in Ts."""
-        return (self.skew >> 1) * 2.0 ** -17
+        return (self.skew >> 2) * 2.0 ** -16
 
 
 def _to_field(values, lsb: float, bits: int) -> np.ndarray:
@@ -119,17 +119,17 @@ def correct_exact(x: np.ndarray, coefficients: Coefficients, valid=None,
     ga = coefficients.gain >> 1
     o = coefficients.offset
     u = ((words * (32768 + ga)[None, :]) >> 9) - o[None, :]
-    r = (u >> 8).reshape(-1)
+    r = (u >> 9).reshape(-1)
 
     # Differentiator over the flat stream
     taps = DIFF_TAPS.size
     d = _neighbour_sum(r[LANES - taps:r.size - LANES + taps]).reshape(n_words, LANES)
-    dr = (d + 128) >> 8
+    dr = (d + 256) >> 9
 
     # Skew correction and output rounding
-    ta = coefficients.skew >> 1
-    a = u[1:-1] * 512 - ta[None, :] * dr + 4096
-    y = np.clip(a >> 13, OUT_MIN, OUT_MAX)
+    ta = coefficients.skew >> 2
+    a = u[1:-1] * 64 - ta[None, :] * dr + 512
+    y = np.clip(a >> 10, OUT_MIN, OUT_MAX)
     return np.where(valid[:, None], y, 0)
 
 

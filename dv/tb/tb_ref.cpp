@@ -72,7 +72,7 @@ LaneStage gain_offset(const Word& x, bool valid, const tic::CoefSet& set) {
     const int64_t sample = valid ? x[k] : 0;
     const int64_t gain = 32768 + shift_floor(set.gain[k], 1);
     stage.u[k] = static_cast<int32_t>(shift_floor(sample * gain, 9) - set.offset[k]);
-    stage.r[k] = static_cast<int32_t>(shift_floor(stage.u[k], 8));
+    stage.r[k] = static_cast<int32_t>(shift_floor(stage.u[k], 9));
   }
   return stage;
 }
@@ -94,10 +94,10 @@ Word correct(const LaneStage& previous, const LaneStage& current, const LaneStag
     for (int j = 1; j <= 8; ++j) {
       d += static_cast<int64_t>(kTaps[j - 1]) * (stream[m + j] - stream[m - j]);
     }
-    const int64_t dr = shift_floor(d + 128, 8);
-    const int64_t skew = shift_floor(set.skew[k], 1);
-    const int64_t a = static_cast<int64_t>(current.u[k]) * 512 - skew * dr + 4096;
-    y[k] = static_cast<int32_t>(std::clamp<int64_t>(shift_floor(a, 13), kOutMin, kOutMax));
+    const int64_t dr = shift_floor(d + 256, 9);
+    const int64_t skew = shift_floor(set.skew[k], 2);
+    const int64_t a = static_cast<int64_t>(current.u[k]) * 64 - skew * dr + 512;
+    y[k] = static_cast<int32_t>(std::clamp<int64_t>(shift_floor(a, 10), kOutMin, kOutMax));
   }
   return y;
 }
