@@ -69,13 +69,22 @@ bool Sequencer::snapshot_walking() const {
 }
 
 bool Sequencer::bank_port_busy() const {
-  return restore_walking() || snapshot_walking();
+  return restore_walking() || (snapshot_walking() && !snap_abandoned_);
 }
 
+// Whether an abandoned walk goes on reading the bank is left open, so the
+// rest of its time is bounded too.
+bool Sequencer::bank_port_bounded() const {
+  if (snap_phase_ == 0) return false;
+  return snap_abandoned_ || snap_phase_ < kSnapWalkLatest ||
+         snap_phase_ >= kSnapWalkEarliest + kCoefs;
+}
+
+// The phase runs on to its end so that the bounded cycles stay known
 void Sequencer::abandon_snapshot() {
   snap_lock_ = false;
   snap_valid_ = false;
-  snap_phase_ = 0;
+  if (snap_phase_ != 0) snap_abandoned_ = true;
 }
 
 void Sequencer::step_commit(CoefBank& bank) {
@@ -111,15 +120,18 @@ void Sequencer::step_restore(CoefBank& bank, Events& events) {
 
 void Sequencer::step_snapshot(const CoefBank& bank) {
   if (snap_phase_ == 0) return;
-  if (snap_phase_ == 1) snap_lock_ = true;
+  if (snap_phase_ == 1 && !snap_abandoned_) snap_lock_ = true;
   if (snapshot_walking()) {
     const int index = snap_phase_ - kSnapWalkFirst;
     snap_crc_acc_ = crc_step(snap_crc_acc_, bank.active_crc_word(index));
   }
   if (snap_phase_ == kSnapDonePhase) {
-    snap_crc_ = snap_crc_acc_;
-    snap_valid_ = true;
+    if (!snap_abandoned_) {
+      snap_crc_ = snap_crc_acc_;
+      snap_valid_ = true;
+    }
     snap_phase_ = 0;
+    snap_abandoned_ = false;
     return;
   }
   ++snap_phase_;
@@ -136,6 +148,7 @@ void Sequencer::start_command(uint32_t command) {
     case kCmdSnapshot:
       snap_phase_ = 1;
       snap_crc_acc_ = kCrcInit;
+      snap_abandoned_ = false;
       break;
     case kCmdRelease:
       release_pending_ = true;

@@ -83,12 +83,17 @@ class Sequencer {
 
   bool bypass() const { return mode_ == kModeBypass; }
   bool snapshot_in_flight() const { return snap_phase_ != 0; }
+  int snapshot_age() const { return snap_abandoned_ ? 0 : snap_phase_; }
 
   // Host writes to SHADOW, CMD and MODE_REQ wait while this is set
   bool writes_held() const { return commit_busy() || restore_busy(); }
 
-  // SHADOW and ACTIVE reads wait while a CRC walk holds the read port
+  // Coefficient reads and byte-merged SHADOW writes wait while a CRC walk
+  // holds the read port
   bool bank_port_busy() const;
+
+  // The design may show the port either way in this cycle
+  bool bank_port_bounded() const;
 
   // One clock edge, with the request of the transfer completing in this cycle
   Events clock(const Request& request, CoefBank& bank);
@@ -100,12 +105,18 @@ class Sequencer {
   static constexpr int kSnapWalkFirst = 2;        // walk reads a+2..a+49
   static constexpr int kSnapDonePhase = 51;       // SNAP_CRC shows from a+52
 
+  // A snapshot walk of 48 cycles may start from a+1 to a+4, so only a+4 to
+  // a+48 are certain
+  static constexpr int kSnapWalkEarliest = 1;
+  static constexpr int kSnapWalkLatest = 4;
+
   int mode_ = kModeFreeze;
   uint32_t mode_request_ = kModeFreeze;
   uint32_t restore_crc_ = 0;
   uint32_t snap_crc_ = 0;
   bool snap_lock_ = false;
   bool snap_valid_ = false;
+  bool snap_abandoned_ = false;
 
   int commit_phase_ = 0;
   int restore_phase_ = 0;

@@ -16,6 +16,7 @@ struct Model::State {
   RegisterFile registers;
   CalibrationStatus calibration;
   uint64_t cycle = 0;
+  int port_choice = -1;  // the design's port state in a bounded cycle
 
   void reset() {
     datapath.reset();
@@ -26,7 +27,11 @@ struct Model::State {
   }
 
   RegisterFile::Access decode() const {
-    return registers.decode(in, sequencer, bank, calibration);
+    bool port_busy = sequencer.bank_port_busy();
+    if (port_choice >= 0 && sequencer.bank_port_bounded()) {
+      port_busy = port_choice != 0;
+    }
+    return registers.decode(in, sequencer, bank, calibration, port_busy);
   }
 };
 
@@ -59,10 +64,12 @@ void Model::tick() {
   // Synchronous reset of everything, which also flushes the pipeline
   if (!s.in.rst_n) {
     s.reset();
+    s.port_choice = -1;
     return;
   }
 
   const RegisterFile::Access access = s.decode();
+  s.port_choice = -1;
   const bool clean = access.ready && !access.error;
 
   s.datapath.clock(s.in.adc_valid, s.in.adc, s.bank.active_set(),
@@ -87,5 +94,18 @@ uint64_t Model::cycle() const { return state_->cycle; }
 bool Model::snapshot_in_flight() const {
   return state_->sequencer.snapshot_in_flight();
 }
+
+int Model::snapshot_age() const { return state_->sequencer.snapshot_age(); }
+
+bool Model::port_bounded() const {
+  return state_->in.rst_n && state_->sequencer.bank_port_bounded();
+}
+
+bool Model::port_access() const {
+  const RegisterFile::Access access = state_->decode();
+  return access.port_wait;
+}
+
+void Model::follow_port(bool busy) { state_->port_choice = busy ? 1 : 0; }
 
 }  // namespace tic

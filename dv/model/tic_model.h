@@ -37,22 +37,31 @@ enum CoefKind { kOffset = 0, kGain = 1, kSkew = 2 };
 // Exact and bounded outputs
 //
 // Every output is exact in every cycle after a reset, except around the
-// snapshot walk, whose end is only bounded. Compare these with a window.
-// For a SNAPSHOT that completes in cycle a:
+// snapshot walk, whose start and end are only bounded. Compare these with a
+// window. For a SNAPSHOT that completes in cycle a:
+//   * The walk reads the bank in 48 consecutive cycles. It cannot start
+//     before a+1 and must end by a+51 to load SNAP_CRC by a+52, so it starts
+//     somewhere from a+1 to a+4. The model walks from a+2 to a+49.
 //   * STATUS.SNAP_VALID and the new SNAP_CRC: the model shows them from
-//     cycle a+52, the specified bound. A walk of one coefficient per cycle
-//     can finish no earlier than a+49, so the design may show them first in
-//     any cycle from a+49 to a+52. The CRC value itself is exact.
-//   * A SHADOW or ACTIVE read whose access phase overlaps the walk: the model
-//     holds it with PREADY low from a+2 to a+49 (one coefficient per cycle
-//     from the cycle the lock shows). The design may hold such a read in any
-//     of the cycles a+1 to a+51, so its completing cycle is bounded, while
-//     its data are exact.
-// snapshot_in_flight() is true from a+1 to a+51 to help with the window.
-// STATUS.SNAP_LOCK (from a+2), RELEASE, the restore check and its commit are
-// exact. With no calibration side built, HEALTH_*, UPDATE_COUNT, WINDOW_COUNT,
-// GEAR, STATUS.UPDATE_BUSY and the calibration IRQ bits keep their reset
-// values.
+//     a+52, the specified bound. The design may show them from the cycle
+//     after its walk ends. The CRC value itself is exact.
+//   * Transfers that wait on the bank's read port (SHADOW and ACTIVE reads,
+//     and SHADOW writes with exactly one of PSTRB[1:0] high) are held
+//     exactly from a+4 to a+48. From a+1 to a+3 and from a+49 to a+51 the
+//     design may hold or complete them, and port_bounded() is true. The data
+//     and PSLVERR of such a transfer are exact once it completes.
+//   * A RELEASE or soft reset that acts during the walk leaves the rest of
+//     the walk bounded, because the specification does not say whether the
+//     walk stops.
+// In a bounded cycle the testbench passes the design's choice to
+// follow_port(), so that a write completes in the model when it does in the
+// design, and checks that the choices form one walk. snapshot_in_flight() is
+// true from a+1 to a+51, and snapshot_age() counts those cycles from 1 while
+// the walk is not abandoned. STATUS.SNAP_LOCK (from a+2), RELEASE, the
+// restore check (its reads are held exactly from a+1 to a+48) and its commit
+// are exact. With no calibration side built, the loop engine never reads the
+// bank, and HEALTH_*, UPDATE_COUNT, WINDOW_COUNT, GEAR, STATUS.UPDATE_BUSY
+// and the calibration IRQ bits keep their reset values.
 class Model {
  public:
   Model();
@@ -75,6 +84,15 @@ class Model {
   int mode() const;        // mode in force
   uint64_t cycle() const;  // cycles since construction
   bool snapshot_in_flight() const;
+  int snapshot_age() const;
+
+  // The bank's read port in a bounded cycle. port_access() tells whether the
+  // transfer last given to eval() waits on nothing but the port, and
+  // follow_port() makes the model take the design's port state until the
+  // next tick(). Call eval() again for the outputs with that state.
+  bool port_bounded() const;
+  bool port_access() const;
+  void follow_port(bool busy);
 
  private:
   struct State;

@@ -52,7 +52,7 @@ void test_bypass_is_four_x() {
   bool exact = true;
   for (int x = -2048; x <= 2047; ++x) {
     const int32_t u = tic::gain_stage(x, 0, 0);
-    for (int dr : {-4000, -1, 0, 1, 4000}) {
+    for (int dr : {-1024, -1, 0, 1, 1023}) {
       if (tic::skew_stage(u, dr, 0) != 4 * x) exact = false;
     }
   }
@@ -63,47 +63,79 @@ void test_lane_examples() {
   // x = 1000, g = 100 (applied 50), o = 64:
   // u = floor(1000 * 32818 / 512) - 64 = 64097 - 64
   check_equal(tic::gain_stage(1000, 64, 100), 64033, "u positive example");
-  check_equal(tic::diff_input(64033), 250, "r positive example");
+  check_equal(tic::diff_input(64033), 125, "r positive example");
   check_equal(tic::skew_stage(64033, 0, 0), 4002, "y positive example");
 
   // x = -1000, g = -100 (applied -50), o = -64:
   // u = floor(-1000 * 32718 / 512) + 64 = -63903 + 64
   check_equal(tic::gain_stage(-1000, -64, -100), -63839, "u negative example");
-  check_equal(tic::diff_input(-63839), -250, "r negative example");
+  check_equal(tic::diff_input(-63839), -125, "r negative example");
   check_equal(tic::skew_stage(-63839, 0, 0), -3990, "y negative example");
 
-  // Odd gain and skew lose their low bit: g = 101 applies as 50
+  // Odd gain loses its low bit: g = 101 applies as 50
   check_equal(tic::gain_stage(1000, 64, 101), 64033, "gain LSB dropped");
   check_equal(tic::gain_stage(1000, 64, -101),
               ((1000 * (32768 - 51)) >> 9) - 64, "negative gain floors");
 
-  // u = 64000, t = -2048 (applied -1024), dr = 1000:
-  // (32768000 + 1024000 + 4096) / 8192 = 4125.5
-  check_equal(tic::skew_stage(64000, 1000, -2048), 4125, "y skew example");
-  check_equal(tic::skew_stage(0, 100, 200), -1, "y small skew term");
-  check_equal(tic::skew_stage(0, 100, 201), -1, "skew LSB dropped");
+  // Invalid word: x = 0 leaves u = -o, floored into r
+  check_equal(tic::diff_input(tic::gain_stage(0, 4095, 2047)), -8,
+              "invalid word r for o = 4095");
+  check_equal(tic::diff_input(tic::gain_stage(0, -4096, -2048)), 8,
+              "invalid word r for o = -4096");
+  check_equal(tic::diff_input(tic::gain_stage(0, 1, 0)), -1,
+              "invalid word r for o = 1");
+
+  // u = 64000, t = -2048 (applied -512), dr = 1000:
+  // (4096000 + 512000 + 512) / 1024 = 4500.5
+  check_equal(tic::skew_stage(64000, 1000, -2048), 4500, "y skew example");
+  check_equal(tic::skew_stage(0, 100, 200), -5, "y small skew term");
+  check_equal(tic::skew_stage(0, 100, 203), -5, "skew two LSBs dropped");
+
+  // Skew loses two bits: t = 204 applies 51, t = -201 floors to -51
+  check_equal(tic::skew_stage(0, 1000, 203), -49, "applied skew 50");
+  check_equal(tic::skew_stage(0, 1000, 204), -50, "applied skew 51");
+  check_equal(tic::skew_stage(0, 1000, -200), 49, "applied skew -50");
+  check_equal(tic::skew_stage(0, 1000, -201), 50, "negative skew floors");
 }
 
 void test_differentiator() {
   tic::DiffWindow window{};
   check_equal(tic::diff_output(window), 0, "flat stream");
 
-  // One neighbour: d = h1 = 247, rounded (247 + 128) / 256
+  // One neighbour: d = h1 = 247 rounds to zero, d = 494 to one
   window[tic::kDiffTaps + 1] = 1;
-  check_equal(tic::diff_output(window), 1, "unit step at m+1");
+  check_equal(tic::diff_output(window), 0, "unit step at m+1");
+  window[tic::kDiffTaps + 1] = 2;
+  check_equal(tic::diff_output(window), 1, "step of two at m+1");
   window[tic::kDiffTaps + 1] = 0;
+  window[tic::kDiffTaps - 1] = 2;
+  check_equal(tic::diff_output(window), -1, "step of two at m-1");
+
+  // Rounding edges: d = 247 + 20 - 10 - 1 = 256 and d = 247 + 2 * 4 = 255
+  window = tic::DiffWindow{};
+  for (int j : {1, 5, 6, 8}) window[tic::kDiffTaps + j] = 1;
+  check_equal(tic::diff_output(window), 1, "d = 256 rounds up");
+  window = tic::DiffWindow{};
+  window[tic::kDiffTaps + 1] = 1;
+  window[tic::kDiffTaps + 7] = 2;
+  check_equal(tic::diff_output(window), 0, "d = 255 rounds down");
+  window = tic::DiffWindow{};
+  for (int j : {1, 5, 6, 8}) window[tic::kDiffTaps - j] = 1;
+  check_equal(tic::diff_output(window), 0, "d = -256 rounds up");
+  window = tic::DiffWindow{};
   window[tic::kDiffTaps - 1] = 1;
-  check_equal(tic::diff_output(window), -1, "unit step at m-1");
+  window[tic::kDiffTaps - 6] = -1;
+  check_equal(tic::diff_output(window), -1, "d = -257 rounds down");
 
   // Ramp of slope c: d = c * 2 * sum(j * h_j) = 254 c
   for (int i = 0; i < static_cast<int>(window.size()); ++i) {
-    window[i] = 256 * (i - tic::kDiffTaps);
+    window[i] = 63 * (i - tic::kDiffTaps);
   }
-  check_equal(tic::diff_output(window), 254, "ramp of 256 per sample");
+  check_equal(tic::diff_output(window), 31, "ramp of 63 per sample");
   for (int i = 0; i < static_cast<int>(window.size()); ++i) {
-    window[i] = 100 * (i - tic::kDiffTaps);
+    window[i] = 50 * (i - tic::kDiffTaps);
   }
-  check_equal(tic::diff_output(window), 99, "ramp of 100 per sample");
+  check_equal(tic::diff_output(window), 25, "ramp of 50 per sample");
 }
 
 void test_saturation_and_widths() {
@@ -122,14 +154,16 @@ void test_saturation_and_widths() {
   check_equal(tic::skew_stage(131064, 0, 0), 8191, "y clamped from 8192");
   check_equal(tic::skew_stage(-131080, 0, 0), -8192, "y exactly at the bottom");
   check_equal(tic::skew_stage(-131081, 0, 0), -8192, "y clamped from -8193");
-  check_equal(tic::skew_stage(0, 4095, -2048), 512, "skew term alone");
-  check_equal(tic::skew_stage(131000, 4095, -2048), 8191,
+  check_equal(tic::skew_stage(0, 1023, -2048), 512, "skew term alone");
+  check_equal(tic::skew_stage(0, -1024, -2048), -512,
+              "skew term alone, negative");
+  check_equal(tic::skew_stage(131000, 1023, -2048), 8191,
               "skew term saturates");
 
   // Specified widths hold at the extremes
   check(u_max < (1 << 18) && u_min >= -(1 << 18), "u fits 19 bits");
-  check(tic::diff_input(u_max) < 1024 && tic::diff_input(u_min) >= -1024,
-        "r fits 11 bits");
+  check(tic::diff_input(u_max) < 512 && tic::diff_input(u_min) >= -512,
+        "r fits 10 bits");
   tic::DiffWindow worst{};
   for (int j = 1; j <= tic::kDiffTaps; ++j) {
     const bool positive = tic::kDiffTap[j - 1] > 0;
@@ -137,7 +171,8 @@ void test_saturation_and_widths() {
     worst[tic::kDiffTaps - j] = tic::diff_input(positive ? u_min : u_max);
   }
   const int32_t dr_max = tic::diff_output(worst);
-  check(dr_max > 0 && dr_max < 4096, "dr fits 13 bits");
+  check_equal(dr_max, 521, "dr at the worst window");
+  check(dr_max > 0 && dr_max < 1024, "dr fits 11 bits");
 }
 
 // Bit-serial CRC-32, no reflection, kept apart from the model's own
@@ -444,6 +479,60 @@ void test_restore_and_snapshot() {
   check_equal(bench.read(kStatus).rdata, 3, "soft reset clears the lock");
 }
 
+// A SHADOW write with one of PSTRB[1:0] high merges through the read port
+void test_merge_hold() {
+  Bench bench;
+  bench.reset();
+  bench.write(kModeReq, 3);
+  bench.idle(2);
+  bench.write(0x140, 0x123);
+  bench.write(0x144, 0x456);
+
+  // The model's walk reads a+2 to a+49
+  const uint64_t a = bench.write(kCmd, 1u << 2).done;
+  check_equal(bench.write(0x148, 0x89AB, 0x3).done, a + 2, "PSTRB 0x3 not held");
+  check_equal(bench.write(0x14C, 0x7FF, 0xC).done, a + 4, "PSTRB 0xC not held");
+  check_equal(bench.write(0x140, 0xEF, 0x1).done, a + 50, "PSTRB 0x1 held");
+  check_equal(bench.model.shadow(tic::kGain, 0), 0x1EF, "byte 0 merged");
+  check_equal(bench.model.shadow(tic::kGain, 2), -1621, "bytes 0 and 1");
+  check_equal(bench.model.shadow(tic::kGain, 3), 0, "upper bytes ignored");
+  bench.idle(4);
+  bench.write(kCmd, 1u << 3);
+
+  const uint64_t b = bench.write(kCmd, 1u << 2).done;
+  bench.idle(20);
+  check_equal(bench.write(0x144, 0x0700, 0x2).done, b + 50, "PSTRB 0x2 held");
+  check_equal(bench.model.shadow(tic::kGain, 1), 0x756, "byte 1 merged");
+  bench.idle(4);
+  bench.write(kCmd, 1u << 3);
+
+  // Bounded from a+1 to a+3 and from a+49 to a+51
+  const uint64_t c = bench.write(kCmd, 1u << 2).done;
+  bool bounded = true;
+  for (uint64_t cycle = c + 1; cycle <= c + 53; ++cycle) {
+    const uint64_t age = cycle - c;
+    bounded = bounded && bench.model.port_bounded() ==
+                             (age <= 3 || (age >= 49 && age <= 51));
+    bench.step();
+  }
+  check(bounded, "bounded port cycles");
+  bench.write(kCmd, 1u << 3);
+
+  // A failed restore reloads the shadow before the held write merges
+  CoefSet shadow;
+  for (int k = 0; k < kLanes; ++k) {
+    shadow.gain[k] = bench.model.shadow(tic::kGain, k);
+    shadow.skew[k] = bench.model.shadow(tic::kSkew, k);
+    shadow.offset[k] = bench.model.shadow(tic::kOffset, k);
+  }
+  bench.write(0x01C, tic::bank_crc(shadow) ^ 1u);
+  const uint64_t r = bench.write(kCmd, 1u << 4).done;
+  check_equal(bench.write(0x140, 0x0300, 0x2).done, r + 50,
+              "restore check holds the merge");
+  check_equal(bench.model.shadow(tic::kGain, 0), 0x300,
+              "merged into the reloaded value");
+}
+
 }  // namespace
 
 int main() {
@@ -460,6 +549,7 @@ int main() {
     test_commit_and_bypass();
     test_invalid_words();
     test_restore_and_snapshot();
+    test_merge_hold();
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;

@@ -226,7 +226,7 @@ void RegisterFile::write(uint32_t offset, uint32_t wdata, uint32_t byte_mask,
 
 RegisterFile::Access RegisterFile::decode(
     const PortIn& in, const Sequencer& sequencer, const CoefBank& bank,
-    const CalibrationStatus& calibration) const {
+    const CalibrationStatus& calibration, bool port_busy) const {
   Access access;
   if (!in.rst_n || !in.psel || !in.penable) return access;
 
@@ -238,9 +238,12 @@ RegisterFile::Access RegisterFile::decode(
   const bool bank_write = shadow || offset == TIC_REG_CMD ||
                           offset == TIC_REG_MODE_REQ;
   if (in.pwrite && bank_write && sequencer.writes_held()) return access;
-  if (!in.pwrite && (shadow || active) && sequencer.bank_port_busy()) {
-    return access;
-  }
+
+  // A SHADOW write with one of the field's two bytes strobed merges the
+  // current value, which it reads through the bank's only read port
+  const bool merge_read = shadow && ((in.pstrb ^ (in.pstrb >> 1)) & 1u);
+  access.port_wait = in.pwrite ? merge_read : (shadow || active);
+  if (access.port_wait && port_busy) return access;
 
   access.ready = true;
   access.write = in.pwrite;

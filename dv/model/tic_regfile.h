@@ -35,13 +35,14 @@ class RegisterFile {
     bool irq_enable_write = false;
     uint32_t irq_enable = 0;
     uint32_t irq_clear = 0;
+    bool port_wait = false;  // held only while the bank's read port is busy
   };
 
   void reset();
 
   Access decode(const PortIn& in, const Sequencer& sequencer,
-                const CoefBank& bank,
-                const CalibrationStatus& calibration) const;
+                const CoefBank& bank, const CalibrationStatus& calibration,
+                bool port_busy) const;
 
   // One clock edge with the access decoded for this cycle
   void clock(const Access& access, const Sequencer::Events& events,

@@ -45,6 +45,7 @@ void test_stream(Bench& bench);
 // Registers and modes
 void test_reg_reset_access(Bench& bench);
 void test_reg_pstrb(Bench& bench);
+void test_reg_merge_hold(Bench& bench);
 void test_reg_pslverr(Bench& bench);
 void test_fg_load_commit(Bench& bench);
 void test_mode_changes(Bench& bench);

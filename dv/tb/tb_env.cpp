@@ -1,5 +1,6 @@
 #include "tb_env.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <sstream>
 
@@ -16,8 +17,11 @@ constexpr unsigned kSampleBits = 12;
 constexpr unsigned kOutBits = 14;
 constexpr uint64_t kResetLow = 8;
 
-// The snapshot walk ends no later than this many cycles after the command
-constexpr uint64_t kSnapshotBound = 52;
+// A snapshot walk reads the bank in 48 consecutive cycles. It starts from
+// a+1 to a+4 after the SNAPSHOT in cycle a, because SNAP_CRC loads by a+52.
+constexpr int kWalkCycles = 48;
+constexpr int kWalkEarliest = 1;
+constexpr int kWalkLatest = 4;
 
 template <typename Wide>
 void put_field(Wide& wide, unsigned lsb, unsigned width, uint32_t value) {
@@ -156,6 +160,7 @@ void Env::step() {
   now.in = in;
   now.expected = model.eval(in);
   sample(now.seen);
+  follow_walk(now);
   now.compared = comparing_;
   if (history_.size() == kHistory) history_.pop_front();
   history_.push_back(now);
@@ -211,32 +216,19 @@ void Env::compare(const Cycle& now) {
   if (seen.irq != expected.irq) mismatch("irq", expected.irq, seen.irq, false);
 
   const ApbRelax loose = relax(now);
-  if (!loose.pready && seen.pready != expected.pready) {
-    mismatch("pready", expected.pready, seen.pready, false);
-  }
-  if (!loose.pready && seen.pslverr != expected.pslverr) {
+  if (seen.pready != expected.pready) mismatch("pready", expected.pready, seen.pready, false);
+  if (seen.pslverr != expected.pslverr) {
     mismatch("pslverr", expected.pslverr, seen.pslverr, false);
   }
   const bool read_done = now.in.psel && now.in.penable && !now.in.pwrite && seen.pready;
-  if (read_done && expected.pready && !loose.prdata) {
+  if (read_done && !loose.prdata) {
     const uint32_t mask = loose.prdata_mask;
     if ((seen.prdata & mask) != (expected.prdata & mask)) {
       mismatch("prdata (paddr " + hex(now.in.paddr) + ")", expected.prdata & mask,
                seen.prdata & mask, true);
     }
   }
-
-  // A read the snapshot walk may hold elsewhere still returns the register's value
-  bool active = false;
-  tic::CoefKind kind = tic::kOffset;
-  int lane = 0;
-  if (loose.pready && read_done && coef_register(now.in.paddr, &active, &kind, &lane)) {
-    const int32_t value = active ? model.active(kind, lane) : model.shadow(kind, lane);
-    if (seen.prdata != static_cast<uint32_t>(value)) {
-      mismatch("prdata (paddr " + hex(now.in.paddr) + ", read held by the snapshot walk)",
-               static_cast<uint32_t>(value), seen.prdata, true);
-    }
-  }
+  if (read_done) check_walk_results(now);
 
   // Port rules checked without the model
   if (!read_done && seen.prdata != 0) {
@@ -255,22 +247,88 @@ void Env::compare(const Cycle& now) {
   }
 }
 
+// SNAP_VALID and SNAP_CRC while the walk may still run, checked by
+// check_walk_results() instead
 ApbRelax Env::relax(const Cycle& now) const {
   ApbRelax loose;
-  if (!snapshot_seen_ || now.number <= snapshot_done_ ||
-      now.number >= snapshot_done_ + kSnapshotBound) {
-    return loose;
-  }
+  if (!model.snapshot_in_flight()) return loose;
   const uint32_t addr = now.in.paddr & 0xFFCu;
-  if (addr == TIC_REG_STATUS) {
+  if (addr == TIC_REG_STATUS && model.snapshot_age() != 0) {
     loose.prdata_mask = ~TIC_STATUS_SNAP_VALID;
   } else if (addr == TIC_REG_SNAP_CRC) {
     loose.prdata = true;
-  } else if (coef_register(addr, nullptr, nullptr, nullptr)) {
-    loose.pready = true;
-    loose.prdata = true;
   }
   return loose;
+}
+
+void Env::follow_walk(Cycle& now) {
+  const int age = model.snapshot_age();
+  if (age == 1) {
+    tic::CoefSet active;
+    for (const tic::CoefKind kind : {tic::kOffset, tic::kGain, tic::kSkew}) {
+      for (int lane = 0; lane < tic::kLanes; ++lane) {
+        set_coef(active, kind, lane, model.active(kind, lane));
+      }
+    }
+    walk_ = Walk{};
+    walk_.command = now.number - 1;
+    walk_.first = kWalkEarliest;
+    walk_.last = kWalkLatest;
+    walk_.crc = tic::bank_crc(active);
+  }
+  if (!model.port_bounded() || !model.port_access()) return;
+
+  // The model takes the port state the design shows, once it fits one walk
+  const bool busy = !now.seen.pready;
+  if (age != 0 && comparing_) {
+    const std::string what = std::string("a transfer on the bank's read port ") +
+                             (busy ? "held" : "completed") + " in cycle a+" + std::to_string(age);
+    if (busy) {
+      narrow_walk(now, age - (kWalkCycles - 1), age, what);
+    } else if (age < kWalkLatest) {
+      narrow_walk(now, age + 1, kWalkLatest, what);
+    } else {
+      narrow_walk(now, kWalkEarliest, age - kWalkCycles, what);
+    }
+  }
+  model.follow_port(busy);
+  now.expected = model.eval(now.in);
+}
+
+void Env::narrow_walk(const Cycle& now, int earliest, int latest, const std::string& what) {
+  walk_.first = std::max(walk_.first, earliest);
+  walk_.last = std::min(walk_.last, latest);
+  if (walk_.first <= walk_.last) return;
+  fail("cycle " + std::to_string(now.number) + ": " + what + " of the SNAPSHOT in cycle a = " +
+       std::to_string(walk_.command) +
+       " fits no walk of 48 consecutive cycles from a+1..a+4 with the cycles before it");
+}
+
+void Env::check_walk_results(const Cycle& now) {
+  if (!model.snapshot_in_flight()) return;
+  const int age = model.snapshot_age();
+  const uint32_t addr = now.in.paddr & 0xFFCu;
+  const uint32_t data = now.seen.prdata;
+
+  // SNAP_VALID rises after the walk's last read and stays up
+  if (addr == TIC_REG_STATUS && age != 0) {
+    if (data & TIC_STATUS_SNAP_VALID) {
+      narrow_walk(now, kWalkEarliest, age - kWalkCycles,
+                  "SNAP_VALID set in cycle a+" + std::to_string(age));
+      walk_.valid_seen = true;
+    } else if (walk_.valid_seen) {
+      fail("cycle " + std::to_string(now.number) + ": SNAP_VALID fell again in cycle a+" +
+           std::to_string(age) + " of the SNAPSHOT in cycle " + std::to_string(walk_.command));
+    }
+  }
+
+  // SNAP_CRC holds the last CRC until it loads the new one, at the latest with SNAP_VALID
+  if (addr == TIC_REG_SNAP_CRC && data != walk_.crc &&
+      (data != now.expected.prdata || (walk_.valid_seen && age != 0))) {
+    fail("cycle " + std::to_string(now.number) + ": SNAP_CRC reads " + hex(data) +
+         " during the SNAPSHOT in cycle " + std::to_string(walk_.command) + ", expected " +
+         hex(walk_.crc) + (walk_.valid_seen ? "" : " or the last CRC " + hex(now.expected.prdata)));
+  }
 }
 
 void Env::track_snapshot(const Cycle& now) {
@@ -278,7 +336,6 @@ void Env::track_snapshot(const Cycle& now) {
   const tic::PortIn& bus = now.in;
   if (bus.rst_n && bus.psel && bus.penable && bus.pwrite && now.seen.pready && !now.seen.pslverr &&
       (bus.paddr & 0xFFCu) == TIC_REG_CMD && (bus.pwdata & TIC_CMD_SNAPSHOT) != 0) {
-    snapshot_seen_ = true;
     snapshot_done_ = now.number;
   }
 }

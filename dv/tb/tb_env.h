@@ -47,9 +47,8 @@ struct Cycle {
   bool compared = false;
 };
 
-// APB outputs that the specification bounds instead of fixing
+// Read data that the specification bounds instead of fixing
 struct ApbRelax {
-  bool pready = false;
   bool prdata = false;
   uint32_t prdata_mask = 0xFFFFFFFFu;
 };
@@ -110,6 +109,9 @@ class Env {
   void sample(tic::PortOut& seen) const;
   void compare(const Cycle& cycle);
   ApbRelax relax(const Cycle& cycle) const;
+  void follow_walk(Cycle& cycle);
+  void narrow_walk(const Cycle& cycle, int earliest, int latest, const std::string& what);
+  void check_walk_results(const Cycle& cycle);
   void track_snapshot(const Cycle& cycle);
   void trace(const Cycle& cycle) const;
 
@@ -125,7 +127,17 @@ class Env {
   uint64_t low_run_ = 0;
   uint64_t compared_cycles_ = 0;
   uint64_t snapshot_done_ = 0;
-  bool snapshot_seen_ = false;
+
+  // Start of the design's snapshot walk, counted from the SNAPSHOT cycle and
+  // narrowed by every bounded cycle the design shows
+  struct Walk {
+    uint64_t command = 0;
+    int first = 0;
+    int last = 0;
+    bool valid_seen = false;
+    uint32_t crc = 0;
+  };
+  Walk walk_;
   bool comparing_ = false;
   bool finished_ = false;
   uint64_t trace_from_ = UINT64_MAX;

@@ -19,6 +19,7 @@ const std::vector<TestEntry>& test_table() {
       {"stream", test_stream},
       {"reg_reset_access", test_reg_reset_access},
       {"reg_pstrb", test_reg_pstrb},
+      {"reg_merge_hold", test_reg_merge_hold},
       {"reg_pslverr", test_reg_pslverr},
       {"fg_load_commit", test_fg_load_commit},
       {"mode_changes", test_mode_changes},

@@ -234,6 +234,19 @@ void test_snapshot_restore(Bench& bench) {
       host.refused_write(TIC_REG_CMD, TIC_CMD_RESTORE);
     }
     host.refused_write(TIC_REG_CMD, TIC_CMD_SNAPSHOT);
+
+    // STATUS and SNAP_CRC back to back around the end of the walk
+    apb.start_at = snapshot.done + 47 + static_cast<uint64_t>(round % 4);
+    apb.gap_max = 0;
+    const ApbResult late_status = apb.read(TIC_REG_STATUS);
+    const ApbResult late_crc = apb.read(TIC_REG_SNAP_CRC);
+    apb.gap_max = 3;
+    if ((late_status.data & TIC_STATUS_SNAP_VALID) &&
+        late_crc.data != crc_bitserial(tracker.active)) {
+      fail("cycle " + std::to_string(late_crc.done) + ": SNAP_CRC reads " + hex(late_crc.data) +
+           " after SNAP_VALID showed in cycle " + std::to_string(late_status.done));
+    }
+
     wait_snap_valid(env, host, snapshot.done);
     const uint32_t crc = crc_bitserial(tracker.active);
     if (crc != tic::bank_crc(tracker.active)) fail("bit-serial CRC and the model's CRC disagree");

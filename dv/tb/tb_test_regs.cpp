@@ -1,6 +1,8 @@
 // Register access tests
+#include <algorithm>
 #include <array>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "tb_bench.h"
@@ -226,6 +228,141 @@ void test_reg_pstrb(Bench& bench) {
     host.command(TIC_CMD_RELEASE);
   }
   tracker.check_bank("bank after strobed writes during snapshot walks");
+}
+
+void test_reg_merge_hold(Bench& bench) {
+  Env& env = bench.env;
+  Host& host = bench.host;
+  Apb& apb = bench.apb;
+  Tracker tracker(bench);
+  tracker.set_mode(TIC_MODE_FOREGROUND);
+  tracker.load(host.random_set());
+  tracker.commit();
+
+  // A SHADOW write needs the read port when exactly one of PSTRB[1:0] is high
+  const std::vector<uint32_t> merging = {0x1, 0x2, 0x5, 0x6, 0x9, 0xA, 0xD, 0xE};
+  const std::vector<uint32_t> whole = {0x0, 0x3, 0x4, 0x7, 0x8, 0xB, 0xC, 0xF};
+
+  auto strobed = [&](tic::CoefKind kind, int lane, uint32_t strb, uint32_t data) {
+    const uint32_t current = static_cast<uint32_t>(coef_value(tracker.shadow, kind, lane));
+    const uint32_t bytes = byte_mask(strb);
+    const ApbResult result = host.write(coef_addr(false, kind, lane), data, strb);
+    set_coef(tracker.shadow, kind, lane,
+             sign_extend((current & ~bytes) | (data & bytes), field_bits(kind)));
+    return result;
+  };
+  auto random_kind = [&]() { return static_cast<tic::CoefKind>(env.uniform(0, 2)); };
+  auto random_lane = [&]() { return static_cast<int>(env.uniform(0, tic::kLanes - 1)); };
+  auto random_data = [&]() { return static_cast<uint32_t>(env.uniform(0, 0xFFFFFFFFu)); };
+  auto expect_shadow = [&](tic::CoefKind kind, int lane, const std::string& what) {
+    host.expect_read(coef_addr(false, kind, lane),
+                     static_cast<uint32_t>(coef_value(tracker.shadow, kind, lane)), what);
+  };
+
+  // One merging write, held to the walk's end unless its access phase may fall outside the walk
+  auto merging_write = [&](uint64_t a, uint64_t setup, uint32_t strb, bool certain) {
+    apb.start_at = setup;
+    const auto kind = random_kind();
+    const int lane = random_lane();
+    const ApbResult held = strobed(kind, lane, strb, random_data());
+    const uint64_t access = setup + 1;
+    const bool after_walk = held.done >= a + 49 && held.done <= a + 52;
+    const bool at_once = held.done == access && !certain;
+    if (!after_walk && !at_once) {
+      fail("cycle " + std::to_string(held.done) + ": SHADOW write with PSTRB " + hex(strb) +
+           " whose access phase began in cycle a+" + std::to_string(access - a) +
+           " of a snapshot walk completed in cycle a+" + std::to_string(held.done - a) +
+           ", expected a+49 to a+52" + (certain ? "" : " or at once"));
+    }
+    return std::make_pair(kind, lane);
+  };
+
+  // Snapshot walk: whole-field writes pass and a merging write waits for the walk's end. The
+  // merging write goes inside the walk's certain part, into its first cycles or up to its end.
+  for (int round = 0; round < 24; ++round) {
+    tracker.load_some(host.random_set(), 0.3);
+    const ApbResult snapshot = host.command(TIC_CMD_SNAPSHOT);
+    const uint64_t a = snapshot.done;
+    const uint32_t strb =
+        round < 8 ? ((round / 2) % 2 ? 0x2u : 0x1u) : merging[env.uniform(0, merging.size() - 1)];
+    const int placement = round % 4;
+    std::vector<std::pair<tic::CoefKind, int>> touched;
+    if (placement == 1) touched.push_back(merging_write(a, a + env.uniform(1, 2), strb, false));
+
+    apb.start_at = std::max(a + 3, env.cycle());
+    for (int i = 0; i < 3; ++i) {
+      const uint32_t whole_strb = whole[(3 * round + i) % whole.size()];
+      const auto kind = random_kind();
+      const int lane = random_lane();
+      const ApbResult result = strobed(kind, lane, whole_strb, random_data());
+      if (result.done != result.setup + 1) {
+        fail("cycle " + std::to_string(result.done) + ": SHADOW write with PSTRB " +
+             hex(whole_strb) + " in cycle a+" + std::to_string(result.done - a) +
+             " of a snapshot walk was held");
+      }
+      touched.emplace_back(kind, lane);
+    }
+
+    if (placement != 1) {
+      if (env.cycle() + 1 > a + 46) fail("testbench fell behind the snapshot walk");
+      const bool certain = placement != 3;
+      const uint64_t setup = env.uniform(env.cycle() + 1, certain ? a + 46 : a + 50);
+      touched.push_back(merging_write(a, setup, strb, certain));
+    }
+
+    wait_snap_valid(env, host, a);
+    for (const auto& each : touched) {
+      expect_shadow(each.first, each.second, "shadow coefficient after a write during a walk");
+    }
+    host.expect_read(TIC_REG_SNAP_CRC, crc_bitserial(tracker.active), "SNAP_CRC");
+    host.command(TIC_CMD_RELEASE);
+  }
+  tracker.check_bank("bank after strobed writes during snapshot walks");
+
+  // Restore check: every SHADOW write waits for the decision and, on a match, the commit
+  const std::vector<uint32_t> during_check = {0x1, 0x2, 0x3, 0xC, 0xF};
+  for (int round = 0; round < 20; ++round) {
+    const bool good = round % 2 == 0;
+    const uint32_t strb = during_check[(round / 2) % during_check.size()];
+    tracker.load_some(host.random_set(), 0.5);
+    const ApbResult restore = tracker.restore(good);
+    const uint64_t a = restore.done;
+    apb.start_at = a + 1 + env.uniform(0, 40);
+    const auto kind = random_kind();
+    const int lane = random_lane();
+    const ApbResult held = strobed(kind, lane, strb, random_data());
+    const uint64_t expected = a + (good ? 53 : 50);
+    if (held.done != expected) {
+      fail("cycle " + std::to_string(held.done) + ": SHADOW write with PSTRB " + hex(strb) +
+           " during the restore check of a RESTORE in cycle " + std::to_string(a) + " with " +
+           (good ? "a matching" : "a wrong") + " CRC completed in cycle a+" +
+           std::to_string(held.done - a) + ", expected a+" + std::to_string(expected - a));
+    }
+    expect_shadow(kind, lane,
+                  std::string("shadow coefficient merged after a ") + (good ? "good" : "bad") +
+                      " restore");
+    tracker.check_bank("bank after a write held by a restore check");
+    if (!good) host.write(TIC_REG_IRQ_STATUS, TIC_IRQ_RESTORE_ERROR);
+  }
+
+  // Refused writes wait for the port like any other, then fail
+  for (const unsigned mode : {TIC_MODE_FREEZE, TIC_MODE_BYPASS}) {
+    tracker.set_mode(mode);
+    const ApbResult snapshot = host.command(TIC_CMD_SNAPSHOT);
+    const uint64_t a = snapshot.done;
+    apb.start_at = a + 10;
+    const uint32_t strb = mode == TIC_MODE_FREEZE ? 0x1u : 0x2u;
+    const ApbResult refused =
+        host.refused_write(coef_addr(false, random_kind(), random_lane()), random_data(), strb);
+    if (refused.done < a + 49 || refused.done > a + 52) {
+      fail("cycle " + std::to_string(refused.done) + ": refused SHADOW write with PSTRB " +
+           hex(strb) + " during a snapshot walk completed in cycle a+" +
+           std::to_string(refused.done - a) + ", expected a+49 to a+52");
+    }
+    wait_snap_valid(env, host, a);
+    host.command(TIC_CMD_RELEASE);
+  }
+  tracker.check_bank("bank after refused writes during snapshot walks");
 }
 
 void test_reg_pslverr(Bench& bench) {
