@@ -1,0 +1,370 @@
+#!/usr/bin/env python3
+"""Calibration algorithm study: candidates, defaults and corner cases."""
+
+from __future__ import annotations
+
+import argparse
+import json
+import multiprocessing
+import os
+import sys
+import time
+from dataclasses import replace
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import tiadc_loop as tl  # noqa: E402
+from tiadc_loop import converter as cv  # noqa: E402
+
+FS_HZ = 5.76e9
+MISMATCH_SEED = 7
+IMAGE_TARGET = -72.0
+OFFSET_TARGET = -85.0
+
+
+class Constant(cv.Signal):
+    def __init__(self, value):
+        self.value = float(value)
+
+    def lanes(self, n_words, start_word=0, delays=None):
+        return np.full((n_words, tl.LANES), self.value)
+
+
+def tone_case(name, freq, level=-1.0, phase=0.4, detune=True, **extra):
+    freq = freq + DETUNE if detune else freq
+    signal = cv.tone(freq, level, phase)
+    return tl.Case(name, lambda update: signal, cv.range_edge_mismatch(MISMATCH_SEED), freq,
+                   level, **extra)
+
+
+class NoisePair(cv.Signal):
+    """Band noise whose skewed and nominal tables are each built once."""
+
+    def __init__(self, seed):
+        self.skewed = cv.noise(0.05, 0.40, -6.0, seed=seed, period_words=1 << 18)
+        self.nominal = cv.noise(0.05, 0.40, -6.0, seed=seed, period_words=1 << 18)
+
+    def lanes(self, n_words, start_word=0, delays=None):
+        source = self.nominal if delays is None else self.skewed
+        return source.lanes(n_words, start_word, delays)
+
+
+def noise_case(name="noise"):
+    def signal(update):
+        return NoisePair(1000 + update)
+    return tl.Case(name, signal, cv.range_edge_mismatch(MISMATCH_SEED), None, -6.0,
+                   noise_band=(0.05, 0.40))
+
+
+def tdd_events(words=12_000_000):
+    events = cv.Events()
+    events.rx_gaps = [(start + 40_000, 9_000) for start in range(0, words, 61_000)]
+    events.agc_steps = [(start + 17_000, 1.5 if (start // 47_000) % 2 else -1.5)
+                        for start in range(0, words, 47_000)]
+    events.valid_drops = [(start + 5_000, 3) for start in range(0, words, 97_000)]
+    return events
+
+
+def clip_events(words=12_000_000):
+    events = cv.Events()
+    events.clip_bursts = [(start + 30_000, 2_500, 7.0) for start in range(0, words, 800_000)]
+    return events
+
+
+# Every tone is detuned by 1.4e-5 fs so that no lane sees a short periodic
+# sequence of codes, whose fixed quantisation error would read as offset.
+DETUNE = 1e-5 * np.sqrt(2.0)
+
+MAIN_TONES = [("t0.02", 0.02), ("t0.05", 0.05), ("t0.10", 0.10), ("t0.13", 0.13),
+              ("t0.25+", 0.25 * 1.006), ("t0.25-", 0.25 * 0.994), ("t0.31", 0.31),
+              ("t0.40", 0.40)]
+
+
+def corner_cases():
+    cases = [
+        tone_case("on 3fs/16", 3 / 16, detune=False),
+        tone_case("0.49 fs", 0.49),
+        tl.Case("fs/2 48 LSB", lambda update: cv.Tone(0.5, 48.0, np.pi / 2),
+                cv.range_edge_mismatch(MISMATCH_SEED), 0.5, 20 * np.log10(48 / 2048)),
+        tone_case("5fs/32", 5 / 32, detune=False),
+        tone_case("fs/16+101kHz", 1 / 16 + 101e3 / FS_HZ, detune=False),
+        tone_case("fs/16+101kHz preload", 1 / 16 + 101e3 / FS_HZ, detune=False, preload=True),
+        tone_case("-0.6 dBFS", 0.13, level=-0.6),
+        tone_case("skew step", 0.10, skew_step=(4_000_000, 5, 0.5 * cv.PS)),
+        tone_case("TDD+AGC", 0.13, events=tdd_events()),
+        tone_case("t0.13 W=14", 0.13, log_windows=14),
+        tone_case("t0.40 W=14", 0.40, log_windows=14),
+    ]
+    dc = Constant(300.0)
+    clip_tone = cv.tone(0.13 + DETUNE, -2.0, 0.4)
+    cases.append(tl.Case("clip+DC", lambda update: clip_tone + dc,
+                         cv.range_edge_mismatch(MISMATCH_SEED), 0.13 + DETUNE, -2.0,
+                         events=clip_events()))
+    return cases
+
+
+CANDIDATES = {
+    "plain/plain": dict(skew_stat="plain", gain_stat="plain"),
+    "gaincomp/plain": dict(skew_stat="gaincomp", gain_stat="plain"),
+    "cancel/plain": dict(skew_stat="cancel", gain_stat="plain"),
+    "gaincomp/annih": dict(skew_stat="gaincomp", gain_stat="annih"),
+}
+
+
+def steps(offset, loop, step_max):
+    """Step configuration (start, final, gear updates) of the offset and the other loops."""
+    first = tl.StepCfg(*offset, step_max=step_max)
+    other = tl.StepCfg(*loop, step_max=step_max)
+    return (first, other, replace(other))
+
+
+CHOSEN_STEPS = steps((1, 6, 4), (1, 7, 4), 1024)
+GEARS = {
+    "2-5/8 all": steps((2, 5, 8), (2, 5, 8), 256),
+    "1-6/5 all": steps((1, 6, 5), (1, 6, 5), 1024),
+}
+
+
+def summarise(rows):
+    image = [r["image_dbfs"] for r in rows]
+    offset = [r["offset_dbfs"] for r in rows]
+    pick = {n: (image[n - 1], offset[n - 1]) for n in (1, 5, 10, 20, 30, 40) if n <= len(rows)}
+    reasons = [r["reasons"] for r in rows]
+    return dict(pick=pick, image_last=image[-1], offset_last=offset[-1],
+                image_best_late=max(image[-5:]), offset_worst_late=max(offset[-5:]),
+                reasons=reasons, rows=rows)
+
+
+def fft_check(case, cal, mismatch, words=1 << 14):
+    """Spurs of the corrected output for the final coefficients, coherent tone."""
+    n = words * tl.LANES
+    freq = cv.coherent_frequency(case.freq_fs, n)
+    amp = cv.dbfs_to_amplitude(case.level_dbfs)
+    signal = cv.Tone(freq, amp, 0.3)
+    data = cv.adc_words(signal, words + 2, mismatch).astype(np.int64)
+    y = tl.correct_stream(data, cal.offset, cal.gain, cal.skew)[1:-1].reshape(-1) / 4.0
+    spectrum = np.fft.rfft(y) / (n / 2)
+    bins = np.abs(spectrum)
+    fund = int(round(freq * n))
+    image_bins, offset_bins = set(), set()
+    for k in range(1, tl.LANES):
+        for nu in (freq + k / 16, -freq + k / 16):
+            nu %= 1.0
+            if nu > 0.5:
+                nu = 1 - nu
+            image_bins.add(int(round(nu * n)))
+    for k in range(1, 9):
+        offset_bins.add(int(round(k / 16 * n)))
+    image_bins -= {fund}
+    offset_bins -= {fund}
+    image = 20 * np.log10(max(bins[b] for b in image_bins) / cv.FULL_SCALE)
+    offset = 20 * np.log10(max(bins[b] * (1 if b < n // 2 else 0.5) for b in offset_bins)
+                           / cv.FULL_SCALE)
+    return dict(image_dbfs=float(image), offset_dbfs=float(offset), freq=freq)
+
+
+def run_case(job):
+    case_name, kind, configs, do_fft = job
+    case = build_case_by_name(case_name)
+    started = time.time()
+    base = tl.Config(log_windows=case.log_windows or 12)
+    updates = tl.build_case(case, base)
+    built = time.time() - started
+    results = {}
+    for label, cfg in configs:
+        cfg = replace(cfg, log_windows=base.log_windows)
+        cal, rows = tl.run(case, cfg, updates)
+        entry = summarise(rows)
+        entry["gear"] = [s.gear for s in cal.loops]
+        entry["health"] = [dict(converged=s.converged, diverged=s.diverged, clamped=s.clamped,
+                                updates=s.updates, last_step=s.last_step, reason=s.reason)
+                           for s in cal.loops]
+        entry["offset_mean_coef"] = float(np.mean(cal.offset))
+        entry["coef"] = dict(offset=list(cal.offset), gain=list(cal.gain), skew=list(cal.skew))
+        if do_fft and case.freq_fs is not None and label.endswith("*"):
+            entry["fft"] = fft_check(case, cal, updates[-1].mismatch)
+        results[label] = entry
+    return case_name, kind, results, dict(build_s=built, total_s=time.time() - started)
+
+
+_CASES = {}
+
+
+def build_case_by_name(name):
+    if not _CASES:
+        for label, freq in MAIN_TONES:
+            _CASES[label] = tone_case(label, freq)
+        _CASES["noise"] = noise_case()
+        for case in corner_cases():
+            _CASES[case.name] = case
+    return _CASES[name]
+
+
+def jobs(chosen: tl.Config):
+    build_case_by_name("noise")
+    out = []
+    main = ["noise"] + [label for label, _ in MAIN_TONES]
+    for name in main:
+        configs = [(label, replace(chosen, **kw)) for label, kw in CANDIDATES.items()]
+        configs += [(f"gear {label}", replace(chosen, steps=value))
+                    for label, value in GEARS.items()]
+        configs.append(("chosen*", chosen))
+        out.append((name, "main", configs, True))
+    for case in corner_cases():
+        configs = [("chosen*", chosen)]
+        if case.name == "-0.6 dBFS":
+            configs.append(("discard at level", replace(chosen, saturate_tap=False)))
+        if case.name.startswith("fs/16+101kHz"):
+            configs.append(("no concentration test", replace(chosen, conc_detector=False)))
+        if case.name == "skew step":
+            configs.append(("offset step mean >> 4", replace(chosen, offset_zero_sum=False)))
+        if case.name in ("TDD+AGC", "clip+DC"):
+            configs.append(("global gear", replace(chosen, gear_per_loop=False)))
+        out.append((case.name, "corner", configs, True))
+    return out
+
+
+def chosen_config() -> tl.Config:
+    return tl.Config(skew_stat="gaincomp", gain_stat="plain", steps=CHOSEN_STEPS)
+
+
+def fmt(value):
+    return f"{value:.1f}"
+
+
+def late(entry, key, count=10):
+    values = np.array([row[key] for row in entry["rows"][-count:]])
+    mean = 10 * np.log10(np.mean(10 ** (values / 10)))
+    return mean, values.max()
+
+
+def write_report(results, path):
+    lines = []
+    for name, (kind, entries, timing) in results.items():
+        lines.append(f"case {name} ({kind}), stimulus built in {timing['build_s']:.0f} s")
+        for label, entry in entries.items():
+            pick = " ".join(f"u{n}:{fmt(i)}/{fmt(o)}" for n, (i, o) in entry["pick"].items())
+            reasons = entry["reasons"][-1]
+            fft = entry.get("fft")
+            extra = f" fft {fmt(fft['image_dbfs'])}/{fmt(fft['offset_dbfs'])}" if fft else ""
+            lines.append(f"  {label:24s} image/offset dBFS {pick}  late worst "
+                         f"{fmt(entry['image_best_late'])}/{fmt(entry['offset_worst_late'])}"
+                         f"  reasons {reasons} gear {entry['gear']}{extra}")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return lines
+
+
+def list_table(title, header, rows, widths=None):
+    out = [f".. list-table:: {title}", "   :header-rows: 1"]
+    if widths:
+        out.append("   :widths: " + " ".join(str(w) for w in widths))
+    out.append("")
+    for row in [header] + rows:
+        out.append(f"   * - {row[0]}")
+        out.extend(f"     - {cell}" for cell in row[1:])
+    return out + [""]
+
+
+def reason_text(codes):
+    names = [tl.REASON_NAMES[c] for c in codes]
+    return ", ".join(names)
+
+
+def write_rst(results, path):
+    """Result tables in reStructuredText for the algorithm document."""
+    main = [(n, e) for n, (k, e, t) in results.items() if k == "main"]
+    corner = [(n, e) for n, (k, e, t) in results.items() if k == "corner"]
+    updates = (1, 5, 10, 20, 30, 40)
+    out = []
+    for key, what in (("image_dbfs", "Image spur"), ("offset_dbfs", "Offset spur")):
+        rows = []
+        for name, entries in main:
+            entry = entries["chosen*"]
+            values = [fmt(entry["rows"][n - 1][key]) for n in updates]
+            mean, worst = late(entry, key)
+            rows.append([name] + values + [fmt(mean), fmt(worst)])
+        out += list_table(f"{what} of the chosen algorithm (dBFS) after n updates",
+                          ["Case"] + [f"n = {n}" for n in updates]
+                          + ["31..40 mean", "31..40 worst"], rows)
+    labels = list(CANDIDATES) + [f"gear {g}" for g in GEARS] + ["chosen*"]
+    for key, what in (("image_dbfs", "Image spur"), ("offset_dbfs", "Offset spur")):
+        rows = []
+        for name, entries in main:
+            cells = []
+            for label in labels:
+                rows_of = entries[label]["rows"]
+                mean, _ = late(entries[label], key)
+                cells.append(f"{fmt(rows_of[9][key])} / {fmt(rows_of[19][key])} / "
+                             f"{fmt(mean)}")
+            rows.append([name] + cells)
+        out += list_table(f"{what} (dBFS) per candidate: n = 10 / n = 20 / mean of "
+                          "updates 31 to 40", ["Case"] + [label.rstrip("*") for label in labels],
+                          rows)
+    rows = []
+    for name, entries in corner:
+        for label, entry in entries.items():
+            final = entry["rows"][-1]
+            rows.append([name, label.rstrip("*"), reason_text(final["reasons"]),
+                         fmt(final["image_dbfs"]), fmt(final["offset_dbfs"]),
+                         ", ".join(str(k) for k in entry["gear"])])
+    out += list_table("Corner cases after 40 updates",
+                      ["Case", "Variant", "Reasons of the last update (offset, gain, skew)",
+                       "Image (dBFS)", "Offset (dBFS)", "Learned updates"], rows)
+    rows = []
+    for name, entries in main + corner:
+        entry = entries.get("chosen*")
+        if entry and "fft" in entry:
+            final = entry["rows"][-1]
+            rows.append([name, fmt(final["image_dbfs"]), fmt(entry["fft"]["image_dbfs"]),
+                         fmt(final["offset_dbfs"]), fmt(entry["fft"]["offset_dbfs"])])
+    out += list_table("First-order theory against the FFT of the corrected output "
+                      "(dBFS, after update 40)",
+                      ["Case", "Image, theory", "Image, FFT", "Offset, theory",
+                       "Offset, FFT"], rows)
+    with open(path, "w") as handle:
+        handle.write("\n".join(out) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default="build/study")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--cases", nargs="*", help="only these case names")
+    parser.add_argument("--tables", action="store_true",
+                        help="only rewrite the tables from an earlier results.json")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    if args.tables:
+        with open(os.path.join(args.out, "results.json")) as handle:
+            stored = json.load(handle)
+        results = {name: (v["kind"], v["entries"], v["timing"]) for name, v in stored.items()}
+        write_report(results, os.path.join(args.out, "report.txt"))
+        write_rst(results, os.path.join(args.out, "results.rst"))
+        return
+
+    work = jobs(chosen_config())
+    if args.cases:
+        work = [job for job in work if job[0] in args.cases]
+        if not work:
+            parser.error("no case matches")
+    started = time.time()
+    results = {}
+    with multiprocessing.Pool(args.jobs) as pool:
+        for name, kind, entries, timing in pool.imap_unordered(run_case, work):
+            results[name] = (kind, entries, timing)
+            print(f"{name}: done after {time.time() - started:.0f} s", flush=True)
+    order = [job[0] for job in work]
+    results = {name: results[name] for name in order}
+    with open(os.path.join(args.out, "results.json"), "w") as handle:
+        json.dump({name: dict(kind=k, entries=e, timing=t) for name, (k, e, t) in results.items()},
+                  handle, indent=1, default=float)
+    for line in write_report(results, os.path.join(args.out, "report.txt")):
+        print(line)
+    write_rst(results, os.path.join(args.out, "results.rst"))
+    print(f"study finished in {time.time() - started:.0f} s")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,610 @@
+"""Loop model of the Pecos-TIADC calibration: capture, statistics, loops and freezes."""
+
+from __future__ import annotations
+
+import os
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "pymodel"))
+import converter  # noqa: E402
+
+LANES = 16
+DIFF_TAPS = np.array([247, -111, 62, -36, 20, -10, 4, -1], dtype=np.int64)
+TAP_LIMIT = 4095
+OFFSET_RANGE = (-4096, 4095)
+GAIN_RANGE = (-2048, 2047)
+SKEW_RANGE = (-2048, 2047)
+RANGES = (OFFSET_RANGE, GAIN_RANGE, SKEW_RANGE)
+MEAN_WORDS_MAX = 1 << 18
+BLOCK_WORDS = 64
+BLOCKS_MAX = 1 << 10
+ERROR_LIMIT = 1 << 23
+OFFSET_TEST_LIMIT = 40 * 64          # 40 LSB in offset LSBs
+COMMIT_DELAY = 520                   # last window word to the loop commit
+
+# Reason codes
+LEARNED, DISABLED, MODE, LOW_POWER, CLIPPING, OFFSET_TONE, SPREAD, NYQUIST, NEAR_DC = range(9)
+REASON_NAMES = {0: "learned", 1: "disabled", 2: "mode", 3: "low power", 4: "clipping",
+                5: "offset tone", 6: "spread", 7: "near fs/2", 8: "near DC"}
+
+
+# Capture schedule
+
+LFSR_WIDTH = 23
+LFSR_SEED = 0x5A5A5A
+DITHER_SEED = 0xACE1
+_SPACING_CACHE: list[int] = []
+
+
+def lfsr_spacings(count: int) -> np.ndarray:
+    """Window spacings from the x^23 + x^18 + 1 LFSR, five new bits per window."""
+    mask = (1 << LFSR_WIDTH) - 1
+    if len(_SPACING_CACHE) < count:
+        state = LFSR_SEED
+        spacings = []
+        for _ in range(count):
+            for _ in range(5):
+                bit = ((state >> 22) ^ (state >> 17)) & 1
+                state = ((state << 1) | bit) & mask
+            spacings.append(32 + (state & 31))
+        _SPACING_CACHE[:] = spacings
+    return np.array(_SPACING_CACHE[:count], dtype=np.int64)
+
+
+def dither_next(state: int) -> int:
+    """Sixteen steps of the x^16 + x^14 + x^13 + x^11 + 1 rounding LFSR."""
+    for _ in range(16):
+        bit = ((state >> 15) ^ (state >> 13) ^ (state >> 12) ^ (state >> 10)) & 1
+        state = ((state << 1) | bit) & 0xFFFF
+    return state
+
+
+# Configuration
+
+
+@dataclass
+class StepCfg:
+    shift_start: int = 1
+    shift_final: int = 7
+    gear_updates: int = 4
+    leak_shift: int = 0
+    step_max: int = 1024
+
+
+@dataclass
+class Config:
+    log_windows: int = 12
+    loop_enable: tuple = (True, True, True)
+    steps: tuple = field(default_factory=lambda: (StepCfg(shift_final=6), StepCfg(), StepCfg()))
+    qual_level: int = 1920
+    power_floor: int = 4096
+    clip_shift: int = 2
+    spread_shift: int = 3
+    nyquist_shift: int = 6
+    dc_shift: int = 8
+    conc_shift: int = 2
+    agc_holdoff: int = 256
+    rx_holdoff: int = 256
+    conv_threshold: int = 64
+    conv_count: int = 4
+    div_threshold: int = 1024
+    div_count: int = 8
+    skew_stat: str = "gaincomp"      # plain, gaincomp, cancel
+    gain_stat: str = "plain"         # plain, annih
+    saturate_tap: bool = True        # False: discard windows that reach the level
+    offset_zero_sum: bool = True     # False: plain mean subtraction with >> 4
+    conc_detector: bool = True
+    gear_per_loop: bool = True
+    dither: bool = True              # False: steps rounded towards minus infinity
+
+
+# Stimulus
+
+
+@dataclass
+class Case:
+    name: str
+    signal_fn: object                 # update index -> converter.Signal
+    mismatch: converter.Mismatch
+    freq_fs: float | None             # tone frequency for image theory, None for noise
+    level_dbfs: float
+    events: converter.Events = field(default_factory=converter.Events)
+    skew_step: tuple | None = None    # (word, lane, delta_ts)
+    updates: int = 40
+    noise_band: tuple | None = None
+    preload: bool = False             # start from the true coefficients
+    log_windows: int | None = None
+
+
+@dataclass
+class UpdateData:
+    start: int
+    end: int
+    span: np.ndarray                  # raw codes of words start-1 .. end, zero where invalid
+    qualified: np.ndarray             # per span word, counted by the lane means
+    window_words: np.ndarray          # span index of word n of every qualified window
+    clip_windows: int
+    mismatch: converter.Mismatch      # mismatch at the end of the update
+
+
+def _holdoff_mask(ranges_after, first, count, holdoff):
+    mask = np.zeros(count, dtype=bool)
+    for start in ranges_after:
+        lo = max(start - first, 0)
+        hi = min(start + holdoff - first, count)
+        if hi > lo:
+            mask[lo:hi] = True
+    return mask
+
+
+def word_ok(events: converter.Events, first: int, count: int, cfg: Config,
+            valid: np.ndarray, rx: np.ndarray) -> np.ndarray:
+    rx_rise = [a + n for a, n in events.rx_gaps]
+    agc = [w for w, _ in events.agc_steps]
+    blocked = _holdoff_mask(rx_rise, first, count, cfg.rx_holdoff)
+    blocked |= _holdoff_mask(agc, first, count, cfg.agc_holdoff)
+    return valid & rx & ~blocked
+
+
+def mismatch_at(case: Case, word: int) -> converter.Mismatch:
+    if case.skew_step is not None and word >= case.skew_step[0]:
+        delta = np.zeros(LANES)
+        delta[case.skew_step[1]] = case.skew_step[2]
+        return case.mismatch + converter.Mismatch(np.zeros(LANES), np.zeros(LANES), delta)
+    return case.mismatch
+
+
+def _convert(case: Case, signal, first: int, count: int):
+    """Raw codes, valid, rx, clip per word; splits at a mismatch step."""
+    cuts = [first, first + count]
+    if case.skew_step is not None and first < case.skew_step[0] < first + count:
+        cuts = [first, case.skew_step[0], first + count]
+    parts = []
+    for lo, hi in zip(cuts[:-1], cuts[1:]):
+        stim = converter.stimulus(signal, hi - lo, mismatch_at(case, lo), case.events,
+                                  start_word=lo, seed=lo)
+        parts.append(stim)
+    data = np.concatenate([p.data for p in parts]).astype(np.int64)
+    valid = np.concatenate([p.valid for p in parts])
+    rx = np.concatenate([p.rx_window for p in parts])
+    data[~valid] = 0
+    return data, valid, rx
+
+
+def build_update(case: Case, cfg: Config, update: int, start: int, window_index: int):
+    """Run the capture schedule of one accumulation on the converter stimulus."""
+    signal = case.signal_fn(update)
+    n_windows = 1 << cfg.log_windows
+    chunk = 1 << 16
+    spans, masks, words = [], [], []
+    clips = 0
+    cycle = start
+    first = start - 1                 # first word kept from this chunk
+    found = 0
+    while found < n_windows:
+        spacings = lfsr_spacings(window_index + chunk // 32 + 8)
+        data, valid, rx = _convert(case, signal, first - 1, chunk + 2)
+        ok = word_ok(case.events, first - 1, chunk + 2, cfg, valid, rx)
+        rawclip = converter.raw_clip(data) & valid
+
+        # Word w sits at index w - first + 1 and needs its neighbours to be good
+        qualified = np.zeros(chunk + 2, dtype=bool)
+        qualified[1:-1] = ok[:-2] & ok[1:-1] & ok[2:]
+        last = None
+        while found < n_windows and cycle < first + chunk:
+            index = cycle - first + 1
+            if qualified[index]:
+                words.append(cycle - (start - 1))
+                clips += int(rawclip[index - 1] or rawclip[index])
+                found += 1
+                last = cycle
+            cycle += int(spacings[window_index])
+            window_index += 1
+        keep = chunk if found < n_windows else last - first + 2
+        spans.append(data[1:keep + 1].astype(np.int16))
+        masks.append(qualified[1:keep + 1].copy())
+        first += chunk
+    span = np.concatenate(spans)
+    qualified = np.concatenate(masks)
+    qualified[0] = False              # guard word before the first window
+    qualified[-1] = False             # word after the last window
+    end = start - 1 + span.shape[0] - 1
+    return UpdateData(start=start, end=end, span=span, qualified=qualified,
+                      window_words=np.array(words, dtype=np.int64), clip_windows=clips,
+                      mismatch=mismatch_at(case, end)), window_index
+
+
+def build_case(case: Case, cfg: Config, start: int = 1024):
+    updates = []
+    window_index = 0
+    for update in range(case.updates):
+        data, window_index = build_update(case, cfg, update, start, window_index)
+        updates.append(data)
+        start = data.end - 1 + COMMIT_DELAY + 2
+    return updates
+
+
+def lead(value: int) -> int:
+    """Position of the leading one, -1 for zero."""
+    return int(value).bit_length() - 1
+
+
+def asr(value: int, shift: int) -> int:
+    return value >> shift if shift >= 0 else value << -shift
+
+
+def zero_sum(values: list[int]) -> list[int]:
+    """Subtract the floor mean, then one more from the first lanes of the remainder."""
+    total = sum(values)
+    mean = total >> 4
+    rest = total - 16 * mean
+    return [v - mean - (1 if lane < rest else 0) for lane, v in enumerate(values)]
+
+
+def commit_vector(active: list[int], steps: list[int], limits, exact: bool) -> list[int]:
+    """Add, clamp, make the vector sum exactly zero, clamp again."""
+    lo, hi = limits
+    if not exact:
+        # Zero-sum step by mean subtraction alone: the remainder accumulates
+        mean = sum(steps) >> 4
+        return [min(max(a + s - mean, lo), hi) for a, s in zip(active, steps)]
+    moved = [min(max(a + s, lo), hi) for a, s in zip(active, steps)]
+    return [min(max(v, lo), hi) for v in zero_sum(moved)]
+
+
+@dataclass
+class LoopState:
+    gear: int = 0
+    conv_run: int = 0
+    div_run: int = 0
+    converged: bool = False
+    diverged: bool = False
+    clamped: bool = False
+    updates: int = 0
+    last_step: int = 0
+    reason: int = 0
+    learned: bool = False
+
+
+@dataclass
+class Statistics:
+    P: list
+    R: list
+    Px: int                            # lane 15 of word n-1 squared (cancel form only)
+    M: list
+    C: int
+    clips: int
+    N: int
+    block_sum: int
+    block_sq: int
+    blocks: int
+
+
+def window_statistics(taps: np.ndarray, level: int, saturate: bool):
+    if saturate:
+        taps = np.clip(taps, -level, level)
+        keep = np.ones(taps.shape[0], dtype=bool)
+    else:
+        keep = ~np.any(np.abs(taps) >= level, axis=1)
+    t = taps[keep]
+    lanes = t[:, 1:]
+    P = (lanes * lanes).sum(axis=0)
+    R = np.empty(LANES, dtype=np.int64)
+    R[:15] = (lanes[:, :15] * lanes[:, 1:]).sum(axis=0)
+    R[15] = (t[:, 0] * t[:, 1]).sum()
+    Px = int((t[:, 0] * t[:, 0]).sum())
+    return [int(v) for v in P], [int(v) for v in R], Px, int(keep.sum())
+
+
+def span_statistics(data: UpdateData, offset, gain, skew, level: int, saturate: bool):
+    """Exact tap over the accumulation: window statistics, lane means and block sums."""
+    y = correct_stream(data.span, offset, gain, skew)
+    s = np.maximum(y >> 1, -TAP_LIMIT)
+
+    # Windows: lane 15 of word n-1 and lanes 0..15 of word n
+    n = data.window_words
+    taps = np.concatenate([s[n - 1, 15:16], s[n]], axis=1)
+    P, R, Px, used = window_statistics(taps, level, saturate)
+
+    # Lane means over the first 2^18 qualified words
+    sel = np.nonzero(data.qualified)[0][:MEAN_WORDS_MAX]
+    M = [int(v) for v in s[sel].sum(axis=0, dtype=np.int64)]
+
+    # Block averages of lane 0 minus lane 1
+    blocks = min(sel.size // BLOCK_WORDS, BLOCKS_MAX)
+    pair = (s[sel[:blocks * BLOCK_WORDS], 0] - s[sel[:blocks * BLOCK_WORDS], 1]).astype(np.int64)
+    a = pair.reshape(blocks, BLOCK_WORDS).sum(axis=1) >> 7
+    return P, R, Px, used, M, int(sel.size), int(a.sum()), int((a * a).sum()), blocks
+
+
+class Calibrator:
+    def __init__(self, cfg: Config):
+        self.cfg = cfg
+        self.offset = [0] * LANES
+        self.gain = [0] * LANES
+        self.skew = [0] * LANES
+        self.loops = [LoopState(), LoopState(), LoopState()]
+        self.update_count = 0
+        self.dither = DITHER_SEED
+        self.log = []
+
+    def shift(self, loop: int) -> int:
+        step = self.cfg.steps[loop]
+        gear = self.loops[loop].gear if self.cfg.gear_per_loop else self.update_count
+        return min(step.shift_start + gear // max(step.gear_updates, 1), step.shift_final)
+
+    def run_update(self, data: UpdateData):
+        cfg = self.cfg
+        level = 2 * cfg.qual_level
+        P, R, Px, n_used, M, C, bsum, bsq, blocks = span_statistics(
+            data, self.offset, self.gain, self.skew, level, cfg.saturate_tap)
+        SP, SR, SM = sum(P), sum(R), sum(M)
+        W = cfg.log_windows
+
+        # Update-level tests
+        reasons = [LEARNED, LEARNED, LEARNED]
+        for loop in range(3):
+            if not cfg.loop_enable[loop]:
+                reasons[loop] = DISABLED
+        clipping = data.clip_windows > (1 << W) >> cfg.clip_shift
+        low_power = (SP >> (W + 4)) < cfg.power_floor if n_used else True
+        # Implied lane offset o + 2 (16 M - SM) / C against the limit, without a divide
+        offset_tone = any(abs(C * o + 2 * (16 * m - SM)) > C * OFFSET_TEST_LIMIT
+                          for o, m in zip(self.offset, M)) if C else False
+        if cfg.conc_detector and C:
+            if blocks == BLOCKS_MAX:
+                variance = (bsq >> 10) - (bsum >> 10) ** 2
+                pair = (P[0] + P[1] - 2 * R[0]) >> W
+                offset_tone |= 4 * variance > (pair >> cfg.conc_shift)
+        spread_limit = SP >> cfg.spread_shift
+        spread = max(abs(16 * p - SP) for p in P) > spread_limit or \
+            max(abs(16 * r - SR) for r in R) > spread_limit
+        nyquist = (SP + SR) << cfg.nyquist_shift < SP
+        near_dc = (SP - SR) << cfg.dc_shift < SP
+
+        def first_reason(loop, tests):
+            if reasons[loop] != LEARNED:
+                return
+            for code, hit in tests:
+                if hit:
+                    reasons[loop] = code
+                    return
+
+        first_reason(0, [(CLIPPING, clipping), (OFFSET_TONE, offset_tone)])
+        first_reason(1, [(CLIPPING, clipping), (LOW_POWER, low_power), (SPREAD, spread)])
+        first_reason(2, [(CLIPPING, clipping), (LOW_POWER, low_power), (SPREAD, spread),
+                         (NYQUIST, nyquist), (NEAR_DC, near_dc)])
+
+        errors = [None, None, None]
+        if reasons[0] == LEARNED:
+            errors[0] = [asr(16 * m - SM, lead(C) - 1) for m in M]
+        if reasons[1] == LEARNED:
+            errors[1] = self.gain_error(P, R, SP, SR)
+        if reasons[2] == LEARNED:
+            errors[2] = self.skew_error(P, R, Px, SP, SR)
+
+        vectors = [self.offset, self.gain, self.skew]
+        steps_taken = [0, 0, 0]
+        for loop in range(3):
+            state = self.loops[loop]
+            state.reason = reasons[loop]
+            state.learned = reasons[loop] == LEARNED
+            if not state.learned:
+                continue
+            step_cfg = cfg.steps[loop]
+            shift = self.shift(loop)
+            raw = []
+            for lane in range(LANES):
+                s = min(max(errors[loop][lane], -ERROR_LIMIT), ERROR_LIMIT - 1)
+                if cfg.dither:
+                    self.dither = dither_next(self.dither)
+                    s += asr(self.dither, 16 - shift)
+                s >>= shift
+                s = min(max(s, -step_cfg.step_max), step_cfg.step_max)
+                if step_cfg.leak_shift:
+                    s -= vectors[loop][lane] >> step_cfg.leak_shift
+                raw.append(s)
+            exact = cfg.offset_zero_sum or loop != 0
+            new = commit_vector(vectors[loop], raw, RANGES[loop], exact)
+            largest = max(abs(v) for v in raw)
+            steps_taken[loop] = largest
+            lo, hi = RANGES[loop]
+            state.clamped = any(v in (lo, hi) for v in new)
+            vectors[loop][:] = new
+            state.updates = min(state.updates + 1, 255)
+            state.last_step = min(largest, 0xFFFF)
+            state.gear += 1
+
+            if largest < cfg.conv_threshold:
+                state.conv_run += 1
+            else:
+                state.conv_run = 0
+            state.converged = state.conv_run >= cfg.conv_count
+            if largest > cfg.div_threshold or state.clamped:
+                state.div_run += 1
+            else:
+                state.div_run = 0
+            state.diverged = state.div_run >= cfg.div_count
+        self.update_count += 1
+        self.log.append(dict(reasons=list(reasons), steps=steps_taken,
+                             shifts=[self.shift(k) for k in range(3)]))
+        return reasons
+
+    # Statistics of the gain and skew loops
+
+    def mantissas(self, SP, SR):
+        E = max(0, SP.bit_length() - 25)
+        mP = SP >> E
+        mR = max(min(SR >> E, (1 << 26) - 1), -(1 << 26))
+        return E, mP, mR
+
+    def gain_error(self, P, R, SP, SR):
+        cfg = self.cfg
+        E, mP, mR = self.mantissas(SP, SR)
+        # The annihilating form divides by cos w, so it falls back near fs/4
+        if cfg.gain_stat != "annih" or abs(mR) < (mP >> 3):
+            shift = lead(SP) - 15
+            return [asr(SP - 16 * p, shift) for p in P]
+        A = [mP * r for r in R]
+        B = [mR * p for p in P]
+        G = [2 * B[l] - A[l - 1] - A[l] for l in range(15)]       # A[-1] is the (15, 0) pair
+        D = [0] * LANES
+        for l in range(15):
+            D[l + 1] = D[l] - G[l]
+        mean = sum(D) >> 4
+        D = [d - mean for d in D]
+        H = [0] * LANES
+        for l in range(1, LANES):
+            H[l] = H[l - 1] + D[l]
+        mean = sum(H) >> 4
+        e = [h - mean for h in H]
+        if mR > 0:
+            e = [-v for v in e]
+        shift = lead(abs(mP * mR)) + E - 20
+        return [asr(v, shift) for v in e]
+
+    def skew_error(self, P, R, Px, SP, SR):
+        cfg = self.cfg
+        E, mP, mR = self.mantissas(SP, SR)
+        if cfg.skew_stat == "plain":
+            q = [16 * r - SR for r in R[:15]]
+            scale = 1
+        elif cfg.skew_stat == "gaincomp":
+            q = [2 * mP * R[l] - mR * (P[l] + P[l + 1]) for l in range(15)]
+            scale = mP
+        else:
+            # rho R_l - (P_l + P_l+1) / 2, with the (15, 0) pair and its extra square
+            full = [2 * mR * R[l] - mP * (P[l] + P[l + 1]) for l in range(15)]
+            full.append(2 * mR * R[15] - mP * (Px + P[0]))
+            mean = sum(full) >> 4
+            q = [v - mean for v in full[:15]]
+            scale = mP
+        p = [0] * LANES
+        for l in range(15):
+            p[l + 1] = p[l] + q[l]
+        mean = sum(p) >> 4
+        e = [-(v - mean) for v in p]
+        if cfg.skew_stat == "plain":
+            # 16 R_l - SR ~ -16 S w sin w dd; normalise by 16 D = 16 (SP - SR) / 16
+            shift = lead(SP - SR) - 20 + 4 - 4
+            return [asr(v, shift + 4) for v in e]
+        if cfg.skew_stat == "cancel":
+            if mR < 0:
+                e = [-v for v in e]
+            shift = lead(abs(mR) * (mP - mR)) + E - 20
+            return [asr(v, shift) for v in e]
+        shift = lead(mP * (mP - mR)) + E - 20
+        return [asr(v, shift) for v in e]
+
+
+# Figures of merit
+
+
+def diff_gain(freq_fs: float) -> float:
+    w = 2 * np.pi * freq_fs
+    j = np.arange(1, 9)
+    return 2 * np.sum(DIFF_TAPS * np.sin(w * j)) / (256.0 * w)
+
+
+def residuals(cal: Calibrator, mismatch: converter.Mismatch, freq_fs: float | None):
+    ga = np.array(cal.gain, dtype=np.int64) >> 1
+    ta = np.array(cal.skew, dtype=np.int64) >> 2
+    gain = (1 + mismatch.gain) * (1 + ga / 32768.0)
+    gain = gain / gain.mean() - 1
+    k = diff_gain(freq_fs) if freq_fs else 1.0
+    skew = mismatch.skew_ts - ta * 2.0 ** -16 * k
+    skew = skew - skew.mean()
+    offset = mismatch.offset_lsb * (1 + ga / 32768.0) - np.array(cal.offset) / 64.0
+    offset = offset - offset.mean()
+    return offset, gain, skew
+
+
+def offset_spur_dbfs(offset: np.ndarray) -> float:
+    spectrum = np.fft.fft(offset) / LANES
+    amp = 2 * np.abs(spectrum[1:8])
+    amp = np.append(amp, np.abs(spectrum[8]))
+    return float(20 * np.log10(max(amp.max(), 1e-12) / converter.FULL_SCALE))
+
+
+def image_components(gain, skew, freq_fs):
+    w = 2 * np.pi * freq_fs
+    err = gain + 1j * w * skew
+    c_pos = np.fft.fft(err) / LANES
+    c_neg = np.fft.fft(np.conj(err)) / LANES
+    comps = {}
+    for k in range(1, LANES):
+        for nu, value in ((freq_fs + k / 16, 0.5 * c_pos[k]), (-freq_fs + k / 16, 0.5 * c_neg[k])):
+            nu = nu % 1.0
+            if nu <= 0.5 + 1e-12:
+                key = round(nu, 9)
+                comps[key] = comps.get(key, 0) + value
+    return comps
+
+
+def image_spur_dbfs(gain, skew, freq_fs, level_dbfs):
+    comps = image_components(gain, skew, freq_fs)
+    amp = max(2 * abs(v) for v in comps.values())
+    return float(level_dbfs + 20 * np.log10(max(amp, 1e-15)))
+
+
+def noise_image_dbfs(gain, skew, band, level_dbfs, points=64):
+    freqs = np.linspace(band[0], band[1], points)
+    power = np.zeros(LANES)
+    for f in freqs:
+        w = 2 * np.pi * f
+        err = gain + 1j * w * skew
+        power += np.abs(np.fft.fft(err) / LANES) ** 2
+    power /= points
+    return float(level_dbfs + 10 * np.log10(max(power[1:].max(), 1e-30)))
+
+
+def correct_stream(data: np.ndarray, offset, gain, skew) -> np.ndarray:
+    """Full correction path on consecutive words, output y in 1/4 LSB."""
+    x = data.astype(np.int32)
+    ga = (np.asarray(gain, dtype=np.int32) >> 1)[None, :]
+    ta = (np.asarray(skew, dtype=np.int32) >> 2)[None, :]
+    o = np.asarray(offset, dtype=np.int32)[None, :]
+    u = ((x * (32768 + ga)) >> 9) - o
+    r = (u >> 9).reshape(-1)
+    d = np.zeros_like(r)
+    for j, h in enumerate(DIFF_TAPS, start=1):
+        d[8:-8] += h * (r[8 + j:r.size - 8 + j] - r[8 - j:r.size - 8 - j])
+    dr = ((d + 256) >> 9).reshape(x.shape)
+    a = u * 64 - ta * dr + 512
+    return np.clip(a >> 10, -8192, 8191)
+
+
+def preload(cal: Calibrator, mismatch: converter.Mismatch):
+    """Coefficients that cancel the mismatch, as a foreground calibration would leave them."""
+    gain = 1.0 / (1.0 + mismatch.gain)
+    gain = gain / gain.mean() - 1.0
+    cal.gain = [int(v) for v in np.clip(np.rint(gain * 65536), *GAIN_RANGE)]
+    cal.offset = [int(v) for v in np.rint((mismatch.offset_lsb - mismatch.offset_lsb.mean()) * 64)]
+    skew = (mismatch.skew_ts - mismatch.skew_ts.mean()) * 2 ** 18 / diff_gain(0.1)
+    cal.skew = [int(v) for v in np.clip(np.rint(skew), *SKEW_RANGE)]
+    for loop in cal.loops:
+        loop.gear = 64
+
+
+def run(case: Case, cfg: Config, updates_data):
+    cal = Calibrator(cfg)
+    if case.preload:
+        preload(cal, case.mismatch)
+    rows = []
+    for index, data in enumerate(updates_data):
+        reasons = cal.run_update(data)
+        offset, gain, skew = residuals(cal, data.mismatch, case.freq_fs)
+        row = dict(update=index + 1, reasons=reasons, offset_dbfs=offset_spur_dbfs(offset),
+                   steps=list(cal.log[-1]["steps"]), shifts=list(cal.log[-1]["shifts"]))
+        if case.freq_fs is not None:
+            row["image_dbfs"] = image_spur_dbfs(gain, skew, case.freq_fs, case.level_dbfs)
+        else:
+            row["image_dbfs"] = noise_image_dbfs(gain, skew, case.noise_band, case.level_dbfs)
+        row["gain_rms"] = float(np.std(gain))
+        row["skew_rms_ts"] = float(np.std(skew))
+        row["offset_rms"] = float(np.std(offset))
+        rows.append(row)
+    return cal, rows
