@@ -407,20 +407,20 @@ Register map
    * - 0x024
      - OFFSET_STEP
      - RW
-     - [4:0] SHIFT_START (reset 2), [12:8] SHIFT_FINAL (reset 5),
-       [23:16] GEAR_UPDATES (reset 8), [28:24] LEAK_SHIFT (reset 0)
+     - [4:0] SHIFT_START (reset 1), [12:8] SHIFT_FINAL (reset 6),
+       [23:16] GEAR_UPDATES (reset 4), [28:24] LEAK_SHIFT (reset 0)
    * - 0x028
      - GAIN_STEP
      - RW
-     - As OFFSET_STEP
+     - Fields as OFFSET_STEP, resets 1, 7, 4 and 0
    * - 0x02C
      - SKEW_STEP
      - RW
-     - As OFFSET_STEP
+     - Fields as OFFSET_STEP, resets 1, 7, 4 and 0
    * - 0x030
      - OFFSET_STEP_MAX
      - RW
-     - [15:0] largest step in coefficient LSBs, reset 256
+     - [15:0] largest step in coefficient LSBs, reset 1024
    * - 0x034
      - GAIN_STEP_MAX
      - RW
@@ -440,12 +440,12 @@ Register map
    * - 0x048
      - CLIP_CFG
      - RW
-     - [4:0] CLIP_SHIFT, reset 3
+     - [4:0] CLIP_SHIFT, reset 2
    * - 0x04C
      - FREEZE_CFG
      - RW
      - [4:0] SPREAD_SHIFT (reset 3), [12:8] NYQUIST_SHIFT (reset 6),
-       [20:16] DC_SHIFT (reset 6)
+       [20:16] DC_SHIFT (reset 8), [28:24] CONC_SHIFT (reset 2)
    * - 0x050
      - HOLDOFF
      - RW
@@ -454,15 +454,15 @@ Register map
    * - 0x054
      - STARVE_LIMIT
      - RW
-     - [23:0] in units of 1,024 clocks, reset 2048
+     - [23:0] in units of 1,024 clocks, reset 8192
    * - 0x058
      - CONV_CFG
      - RW
-     - [15:0] THRESHOLD (reset 2), [23:16] COUNT (reset 4)
+     - [15:0] THRESHOLD (reset 64), [23:16] COUNT (reset 4)
    * - 0x05C
      - DIV_CFG
      - RW
-     - [15:0] THRESHOLD (reset 256), [23:16] COUNT (reset 8)
+     - [15:0] THRESHOLD (reset 1024), [23:16] COUNT (reset 8)
    * - 0x060
      - HEALTH_OFFSET
      - RO

@@ -184,6 +184,7 @@ package tic_pkg;
     logic [4:0] spread_shift;
     logic [4:0] nyquist_shift;
     logic [4:0] dc_shift;
+    logic [4:0] conc_shift;
     logic [15:0] agc_holdoff;
     logic [15:0] rx_holdoff;
     logic [23:0] starve_limit;
@@ -193,31 +194,39 @@ package tic_pkg;
     logic [7:0] div_count;
   } cal_cfg_t;
 
-  // Configuration after reset
-  localparam step_cfg_t StepCfgReset = '{
+  // Configuration after reset, as chosen by the calibration study
+  localparam step_cfg_t OffsetStepReset = '{
       leak_shift: 5'd0,
-      gear_updates: 8'd8,
-      shift_final: 5'd5,
-      shift_start: 5'd2
+      gear_updates: 8'd4,
+      shift_final: 5'd6,
+      shift_start: 5'd1
+  };
+
+  localparam step_cfg_t LoopStepReset = '{
+      leak_shift: 5'd0,
+      gear_updates: 8'd4,
+      shift_final: 5'd7,
+      shift_start: 5'd1
   };
 
   localparam cal_cfg_t CalCfgReset = '{
       log_windows: 5'd12,
       loop_enable: 3'b111,
-      step: {StepCfgReset, StepCfgReset, StepCfgReset},
-      step_max: {16'd256, 16'd256, 16'd256},
+      step: {LoopStepReset, LoopStepReset, OffsetStepReset},
+      step_max: {16'd1024, 16'd1024, 16'd1024},
       qual_level: 12'd1920,
       power_floor: 24'd4096,
-      clip_shift: 5'd3,
+      clip_shift: 5'd2,
       spread_shift: 5'd3,
       nyquist_shift: 5'd6,
-      dc_shift: 5'd6,
+      dc_shift: 5'd8,
+      conc_shift: 5'd2,
       agc_holdoff: 16'd256,
       rx_holdoff: 16'd256,
-      starve_limit: 24'd2048,
-      conv_threshold: 16'd2,
+      starve_limit: 24'd8192,
+      conv_threshold: 16'd64,
       conv_count: 8'd4,
-      div_threshold: 16'd256,
+      div_threshold: 16'd1024,
       div_count: 8'd8
   };
 

@@ -136,6 +136,7 @@ module tic_regs
       RegPowerFloor: register_view[23:0] = cfg.power_floor;
       RegClipCfg: register_view[4:0] = cfg.clip_shift;
       RegFreezeCfg: begin
+        register_view[28:24] = cfg.conc_shift;
         register_view[20:16] = cfg.dc_shift;
         register_view[12:8]  = cfg.nyquist_shift;
         register_view[4:0]   = cfg.spread_shift;
@@ -264,6 +265,7 @@ module tic_regs
         RegPowerFloor: cfg.power_floor <= merged[23:0];
         RegClipCfg: cfg.clip_shift <= merged[4:0];
         RegFreezeCfg: begin
+          cfg.conc_shift <= merged[28:24];
           cfg.dc_shift <= merged[20:16];
           cfg.nyquist_shift <= merged[12:8];
           cfg.spread_shift <= merged[4:0];
