@@ -169,7 +169,8 @@ synth:
 	@$(ORFS) synth > $(SYNTH_LOGS)/flow.log 2>&1 || { tail -n 30 $(SYNTH_LOGS)/flow.log; exit 1; }
 	@$(ORFS) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=synth_timing > /dev/null 2>&1 \
 	  || { tail -n 30 $(SYNTH_LOGS)/synth_timing.log; exit 1; }
-	@python3 syn/report.py $(SYNTH_REPORTS)/synth_stat.txt $(SYNTH_REPORTS)/synth_timing_wc.rpt $(TOP)
+	@python3 syn/report.py $(SYNTH_REPORTS)/synth_stat.txt $(SYNTH_REPORTS)/synth_timing_wc.rpt \
+	  $(SYNTH_REPORTS)/synth_timing_core_wc.rpt $(TOP)
 
 # Algorithm study, outside CI
 

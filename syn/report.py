@@ -90,9 +90,9 @@ def read_slack(path):
 
 
 def main():
-    if len(sys.argv) != 4:
-        sys.exit("usage: report.py SYNTH_STAT TIMING_REPORT TOP")
-    stat_path, timing_path, top = sys.argv[1:]
+    if len(sys.argv) != 5:
+        sys.exit("usage: report.py SYNTH_STAT TIMING_REPORT CORE_TIMING_REPORT TOP")
+    stat_path, timing_path, core_path, top = sys.argv[1:]
 
     local, children, hierarchy_total = read_stat(stat_path, top)
     units = unit_totals(local, children, top)
@@ -100,12 +100,14 @@ def main():
     if total != hierarchy_total:
         fail(f"cells per unit add up to {total}, Yosys counts {hierarchy_total}")
     slack = read_slack(timing_path)
+    core_slack = read_slack(core_path)
 
     print(f"{'unit':<24}{'instances':>10}{'cells':>10}")
     for unit, (depth, instances, cells) in units.items():
         print(f"{'  ' * depth + unit:<24}{instances:>10}{cells:>10}")
     print(f"total cells: {total}")
     print(f"worst setup slack at WC: {slack:.1f} ps")
+    print(f"worst register-to-register setup slack at WC: {core_slack:.1f} ps")
 
 
 if __name__ == "__main__":

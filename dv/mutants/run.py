@@ -221,7 +221,7 @@ def main():
         print(f"{row['id']} {verdict} {test}" + (f"  ({note[:160]})" if note else ""))
 
     if waived:
-        print(f"{waived} waived row(s) survived as proved equivalent, counted in neither total")
+        print(f"{waived} waived row(s) survived and are waived, counted in neither total")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
