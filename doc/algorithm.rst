@@ -686,16 +686,16 @@ gain-compensated skew statistic and the chosen defaults.
    * - t0.02
      - -50.5
      - -60.6
-     - -55.9
+     - -56.0
      - -75.8
      - -77.5
-     - -70.9
-     - -73.4
+     - -70.8
+     - -73.3
      - -69.3
    * - t0.05
      - -51.2
      - -52.8
-     - -55.6
+     - -55.7
      - -57.4
      - -59.5
      - -59.5
@@ -709,12 +709,12 @@ gain-compensated skew statistic and the chosen defaults.
      - -63.0
      - -66.0
      - -63.8
-     - -62.6
+     - -62.5
    * - t0.13
      - -49.7
      - -45.4
      - -53.4
-     - -65.1
+     - -65.0
      - -69.1
      - -73.6
      - -72.5
@@ -736,7 +736,7 @@ gain-compensated skew statistic and the chosen defaults.
      - -56.5
      - -57.6
      - -56.8
-     - -56.3
+     - -56.4
    * - t0.31
      - -49.0
      - -65.8
@@ -752,8 +752,8 @@ gain-compensated skew statistic and the chosen defaults.
      - -47.9
      - -54.9
      - -55.4
-     - -55.0
-     - -55.2
+     - -55.1
+     - -55.3
      - -55.0
 
 .. list-table:: Offset spur of the chosen algorithm (dBFS) after n updates
@@ -770,7 +770,7 @@ gain-compensated skew statistic and the chosen defaults.
      - 31..40 worst
    * - noise
      - -49.6
-     - -66.2
+     - -66.1
      - -70.6
      - -69.4
      - -71.1
@@ -779,76 +779,76 @@ gain-compensated skew statistic and the chosen defaults.
      - -71.0
    * - t0.02
      - -49.7
-     - -87.4
-     - -99.1
-     - -100.2
-     - -100.1
-     - -97.9
-     - -98.3
-     - -97.1
+     - -87.6
+     - -99.2
+     - -99.5
+     - -99.3
+     - -96.9
+     - -97.5
+     - -96.7
    * - t0.05
      - -49.7
      - -89.3
-     - -99.0
-     - -100.6
-     - -98.7
+     - -98.2
+     - -100.9
+     - -99.2
+     - -99.2
+     - -99.4
      - -99.1
-     - -99.0
-     - -98.6
    * - t0.10
+     - -49.8
+     - -86.0
+     - -95.0
+     - -102.1
+     - -100.3
+     - -98.3
+     - -98.4
+     - -97.6
+   * - t0.13
      - -49.8
      - -86.1
      - -95.5
-     - -102.2
-     - -100.3
-     - -98.9
-     - -98.8
-     - -98.1
-   * - t0.13
-     - -49.8
-     - -86.2
-     - -94.5
-     - -100.3
-     - -99.4
+     - -100.0
+     - -99.8
+     - -99.6
+     - -99.7
      - -99.1
-     - -99.2
-     - -98.7
    * - t0.25+
      - -49.7
-     - -87.9
-     - -100.0
-     - -100.0
-     - -97.1
-     - -96.6
-     - -96.4
-     - -96.0
+     - -87.7
+     - -101.7
+     - -101.3
+     - -97.6
+     - -96.3
+     - -96.5
+     - -96.3
    * - t0.25-
      - -49.7
-     - -83.7
-     - -98.2
-     - -98.8
-     - -98.5
+     - -83.9
+     - -97.3
+     - -97.5
+     - -98.1
      - -95.6
-     - -97.1
-     - -95.3
+     - -97.5
+     - -95.6
    * - t0.31
      - -49.8
-     - -87.7
-     - -98.0
-     - -96.6
-     - -96.5
-     - -96.0
-     - -95.7
-     - -94.5
+     - -87.8
+     - -98.8
+     - -97.8
+     - -97.7
+     - -95.9
+     - -96.3
+     - -94.6
    * - t0.40
      - -49.7
-     - -89.3
-     - -92.4
-     - -99.5
-     - -100.3
-     - -100.2
-     - -99.3
-     - -98.3
+     - -88.5
+     - -92.7
+     - -98.9
+     - -98.5
+     - -99.1
+     - -98.4
+     - -97.7
 
 The offset target of -85 dBFS is met for every tone, with about 10 dB to
 spare after 40 updates and already after 10 updates. It is missed for band
@@ -859,7 +859,7 @@ rms and falling, because the fast early gears leave their noise behind and
 the final gear removes it at only about 2 % per update.
 
 The image target of -72 dBFS is missed. Over updates 31 to 40 the chosen
-algorithm reaches -73.4 dBFS at 0.02 fs and -72.5 dBFS at 0.13 fs, but only
+algorithm reaches -74.3 dBFS at 0.02 fs and -73.0 dBFS at 0.13 fs, but only
 -55 to -64 dBFS at the other tones and -59 dBFS for band noise. The cause is
 the window-phase noise. All seventeen samples of a window see the same phase
 of a tone, so the lane powers and pair products of an update carry a term of
@@ -872,11 +872,11 @@ residual gain after 40 updates is 1.6e-4 to 1.2e-3 rms and the residual skew
 image. At 0.05 fs the skew of one lane sat at its range limit after the last
 update.
 
-Four times as many windows per update do not close the gap within 40 updates.
-At W = 14 the image reached -63.6 dBFS at 0.13 fs and -64.7 dBFS at 0.40 fs.
-The offset loop at W = 14 is slower, because C is then exactly 2^18 and its
+Four times as many windows per update did not close the gap within 40
+updates in a trial at W = 14, which ``make study`` does not repeat. The
+offset loop at W = 14 is also slower, because C is then exactly 2^18 and its
 normalisation no longer overestimates the error by the factor 1.47 it has at
-W = 12, and it reached only -85 dBFS after 40 updates.
+W = 12.
 
 Candidates
 ~~~~~~~~~~
@@ -918,68 +918,68 @@ the same stimulus:
      - -56.5 / -57.6 / -59.4
    * - t0.02
      - -56.2 / -75.2 / -66.7
-     - -55.9 / -75.8 / -73.4
+     - -56.0 / -75.8 / -73.3
      - -55.7 / -65.5 / -67.6
      - -49.5 / -73.8 / -70.8
      - -57.6 / -63.1 / -63.7
      - -55.0 / -66.0 / -65.1
-     - -55.9 / -75.8 / -73.4
+     - -56.0 / -75.8 / -73.3
    * - t0.05
      - -58.5 / -60.7 / -59.0
-     - -55.6 / -57.4 / -59.8
-     - -57.4 / -58.6 / -59.8
+     - -55.7 / -57.4 / -59.8
+     - -57.3 / -58.6 / -59.8
      - -56.1 / -51.3 / -53.4
      - -58.5 / -59.2 / -61.0
      - -54.9 / -57.0 / -59.8
-     - -55.6 / -57.4 / -59.8
+     - -55.7 / -57.4 / -59.8
    * - t0.10
      - -57.0 / -59.5 / -58.2
      - -63.6 / -65.8 / -63.8
      - -59.6 / -63.9 / -64.6
      - -59.8 / -65.3 / -66.7
      - -63.9 / -61.4 / -60.4
-     - -55.4 / -63.2 / -61.5
+     - -55.4 / -63.2 / -61.4
      - -63.6 / -65.8 / -63.8
    * - t0.13
-     - -55.9 / -59.9 / -60.5
-     - -53.4 / -65.1 / -72.5
+     - -55.9 / -59.8 / -60.4
+     - -53.4 / -65.0 / -72.5
      - -55.1 / -64.0 / -65.8
-     - -47.4 / -63.4 / -66.0
-     - -57.6 / -62.4 / -60.1
+     - -47.4 / -63.4 / -66.1
+     - -57.5 / -62.4 / -60.1
      - -53.3 / -62.4 / -60.7
-     - -53.4 / -65.1 / -72.5
+     - -53.4 / -65.0 / -72.5
    * - t0.25+
      - -56.8 / -56.8 / -58.9
      - -56.9 / -56.8 / -59.2
-     - -47.9 / -50.6 / -50.7
+     - -47.6 / -49.9 / -50.2
      - -56.9 / -56.8 / -59.2
      - -57.2 / -53.9 / -61.4
      - -74.7 / -54.5 / -60.8
      - -56.9 / -56.8 / -59.2
    * - t0.25-
-     - -59.6 / -57.5 / -57.9
+     - -59.6 / -57.5 / -57.8
      - -60.2 / -55.9 / -56.8
-     - -50.9 / -47.5 / -47.1
+     - -52.0 / -47.8 / -47.1
      - -60.2 / -55.9 / -56.8
-     - -60.3 / -52.6 / -57.3
+     - -60.3 / -52.6 / -57.4
      - -50.8 / -50.5 / -54.5
      - -60.2 / -55.9 / -56.8
    * - t0.31
-     - -52.0 / -57.7 / -59.8
+     - -52.1 / -57.8 / -59.8
      - -48.4 / -57.1 / -59.2
      - -51.7 / -53.9 / -54.3
      - -49.8 / -54.7 / -55.7
      - -50.7 / -57.0 / -63.8
-     - -50.0 / -55.3 / -61.8
+     - -49.9 / -55.3 / -61.8
      - -48.4 / -57.1 / -59.2
    * - t0.40
      - -44.7 / -51.3 / -51.8
-     - -47.9 / -54.9 / -55.2
+     - -47.9 / -54.9 / -55.3
      - -50.4 / -55.4 / -55.6
      - -45.3 / -50.9 / -51.7
      - -48.9 / -58.5 / -57.8
-     - -49.3 / -57.4 / -57.3
-     - -47.9 / -54.9 / -55.2
+     - -49.3 / -57.4 / -57.2
+     - -47.9 / -54.9 / -55.3
 
 .. list-table:: Offset spur (dBFS) per candidate: n = 10 / n = 20 / mean of updates 31 to 40
    :header-rows: 1
@@ -996,74 +996,74 @@ the same stimulus:
      - -70.6 / -69.4 / -72.2
      - -70.6 / -69.4 / -72.1
      - -70.7 / -69.5 / -72.2
-     - -69.5 / -70.1 / -73.7
+     - -69.6 / -70.1 / -73.7
      - -66.2 / -70.1 / -76.8
-     - -72.2 / -70.7 / -74.2
+     - -72.2 / -70.6 / -74.1
      - -70.6 / -69.4 / -72.1
    * - t0.02
-     - -99.1 / -99.7 / -98.3
-     - -99.1 / -100.2 / -98.3
-     - -99.3 / -98.7 / -98.5
-     - -97.6 / -89.5 / -91.5
-     - -67.9 / -82.6 / -90.3
-     - -109.0 / -99.0 / -99.4
-     - -99.1 / -100.2 / -98.3
+     - -98.6 / -99.5 / -97.7
+     - -99.2 / -99.5 / -97.5
+     - -97.5 / -99.1 / -98.7
+     - -98.7 / -89.7 / -91.7
+     - -67.9 / -82.6 / -90.4
+     - -107.9 / -99.2 / -99.9
+     - -99.2 / -99.5 / -97.5
    * - t0.05
-     - -97.7 / -100.6 / -99.1
-     - -99.0 / -100.6 / -99.0
-     - -97.6 / -101.6 / -100.2
+     - -99.2 / -100.6 / -100.3
+     - -98.2 / -100.9 / -99.4
+     - -98.5 / -100.2 / -100.0
      - -100.1 / -101.2 / -98.9
-     - -68.0 / -81.8 / -89.1
-     - -98.4 / -102.6 / -100.7
-     - -99.0 / -100.6 / -99.0
+     - -68.0 / -81.6 / -89.0
+     - -96.7 / -102.6 / -99.5
+     - -98.2 / -100.9 / -99.4
    * - t0.10
-     - -94.9 / -97.4 / -96.8
-     - -95.5 / -102.2 / -98.8
-     - -93.5 / -98.5 / -96.7
-     - -90.0 / -97.3 / -97.3
-     - -67.7 / -81.6 / -88.1
-     - -94.0 / -102.8 / -98.8
-     - -95.5 / -102.2 / -98.8
+     - -95.1 / -98.5 / -98.4
+     - -95.0 / -102.1 / -98.4
+     - -94.2 / -99.0 / -97.1
+     - -90.0 / -97.1 / -97.4
+     - -67.7 / -81.5 / -88.2
+     - -94.0 / -102.2 / -98.9
+     - -95.0 / -102.1 / -98.4
    * - t0.13
-     - -95.0 / -100.8 / -99.1
-     - -94.5 / -100.3 / -99.2
-     - -93.9 / -100.3 / -99.4
-     - -88.8 / -89.8 / -90.8
-     - -67.8 / -81.4 / -89.2
-     - -94.8 / -97.9 / -97.0
-     - -94.5 / -100.3 / -99.2
+     - -95.2 / -100.0 / -97.6
+     - -95.5 / -100.0 / -99.7
+     - -94.8 / -100.8 / -100.2
+     - -89.1 / -89.8 / -90.8
+     - -67.8 / -81.3 / -89.1
+     - -94.5 / -97.9 / -97.3
+     - -95.5 / -100.0 / -99.7
    * - t0.25+
-     - -101.1 / -102.2 / -95.9
-     - -100.0 / -100.0 / -96.4
-     - -102.1 / -99.2 / -95.9
-     - -100.0 / -100.0 / -96.4
-     - -67.8 / -81.6 / -88.7
-     - -93.8 / -93.7 / -95.8
-     - -100.0 / -100.0 / -96.4
+     - -101.2 / -100.0 / -94.9
+     - -101.7 / -101.3 / -96.5
+     - -100.8 / -100.5 / -96.5
+     - -101.7 / -101.3 / -96.5
+     - -67.8 / -81.6 / -88.8
+     - -93.8 / -93.4 / -95.7
+     - -101.7 / -101.3 / -96.5
    * - t0.25-
-     - -98.1 / -98.7 / -98.5
-     - -98.2 / -98.8 / -97.1
-     - -98.0 / -98.6 / -97.0
-     - -98.2 / -98.8 / -97.1
-     - -67.9 / -81.8 / -88.3
-     - -92.2 / -97.8 / -97.9
-     - -98.2 / -98.8 / -97.1
+     - -97.1 / -98.2 / -98.4
+     - -97.3 / -97.5 / -97.5
+     - -97.8 / -98.2 / -96.9
+     - -97.3 / -97.5 / -97.5
+     - -67.9 / -81.5 / -88.0
+     - -92.5 / -97.8 / -97.9
+     - -97.3 / -97.5 / -97.5
    * - t0.31
-     - -97.8 / -95.7 / -94.7
-     - -98.0 / -96.6 / -95.7
-     - -98.6 / -97.3 / -95.6
-     - -91.4 / -97.8 / -98.3
-     - -67.7 / -81.4 / -89.6
-     - -95.9 / -95.8 / -96.7
-     - -98.0 / -96.6 / -95.7
+     - -97.5 / -98.4 / -95.8
+     - -98.8 / -97.8 / -96.3
+     - -97.9 / -98.1 / -96.1
+     - -91.7 / -97.3 / -97.7
+     - -67.8 / -81.6 / -89.5
+     - -95.9 / -95.8 / -96.3
+     - -98.8 / -97.8 / -96.3
    * - t0.40
-     - -92.5 / -96.7 / -97.0
-     - -92.4 / -99.5 / -99.3
-     - -92.2 / -97.3 / -97.0
-     - -93.5 / -93.4 / -92.9
-     - -67.8 / -81.5 / -88.7
-     - -98.8 / -97.7 / -96.5
-     - -92.4 / -99.5 / -99.3
+     - -92.5 / -96.6 / -96.5
+     - -92.7 / -98.9 / -98.4
+     - -92.5 / -97.9 / -97.4
+     - -92.9 / -92.9 / -92.5
+     - -67.8 / -81.6 / -88.8
+     - -99.3 / -97.7 / -96.7
+     - -92.7 / -98.9 / -98.4
 
 The gain-compensated skew form is the best skew statistic or within the
 scatter of the best at every frequency. It cancels residual gain exactly and
@@ -1086,7 +1086,7 @@ chosen one is best at 0.02, 0.10 and 0.13 fs, the 2-5/8 schedule at 0.31 and
 0.40 fs and for noise. The 2-5/8 schedule (with STEP_MAX 256) spends six
 updates at the offset step clamp, stays below the offset limit only from update
 24 to 27 against update 5, and ends 8 to 11 dB worse on tone offsets. For the
-noise offset it is better (-76.8 against -72.1 dBFS), because its slow early
+noise offset it is better (-77.0 against -72.2 dBFS), because its slow early
 gears leave less noise behind. We chose the faster pull-in.
 
 Corner cases
@@ -1128,13 +1128,13 @@ Corner cases
    * - fs/16+101kHz
      - chosen
      - offset tone, learned, learned
-     - -71.0
+     - -70.9
      - -42.0
      - 0, 40, 40
    * - fs/16+101kHz
      - no concentration test
      - learned, learned, learned
-     - -68.0
+     - -68.1
      - -56.2
      - 31, 40, 40
    * - fs/16+101kHz preload
@@ -1152,38 +1152,38 @@ Corner cases
    * - -0.6 dBFS
      - chosen
      - learned, learned, learned
-     - -76.8
-     - -99.0
+     - -76.7
+     - -97.0
      - 40, 40, 40
    * - -0.6 dBFS
      - discard at level
      - learned, spread, spread
      - -42.4
-     - -101.5
+     - -101.1
      - 40, 1, 1
    * - skew step
      - chosen
      - learned, learned, learned
      - -66.0
-     - -98.8
+     - -98.3
      - 40, 40, 40
    * - skew step
      - offset step mean >> 4
      - learned, learned, learned
      - -66.1
-     - -107.6
+     - -108.1
      - 40, 40, 40
    * - TDD+AGC
      - chosen
      - learned, learned, learned
      - -68.0
-     - -95.8
+     - -96.4
      - 40, 40, 40
    * - TDD+AGC
      - global gear
      - learned, learned, learned
      - -68.0
-     - -95.8
+     - -96.4
      - 40, 40, 40
    * - t0.13 W=14
      - chosen
@@ -1194,20 +1194,20 @@ Corner cases
    * - t0.40 W=14
      - chosen
      - learned, learned, learned
-     - -64.7
-     - -85.9
+     - -64.6
+     - -85.6
      - 40, 40, 40
    * - clip+DC
      - chosen
      - learned, learned, learned
-     - -72.7
-     - -81.0
+     - -72.6
+     - -80.8
      - 40, 40, 40
    * - clip+DC
      - global gear
      - learned, learned, learned
-     - -72.7
-     - -81.0
+     - -72.6
+     - -80.8
      - 40, 40, 40
 
 The freezes act as intended. A tone on 3 fs/16 freezes the offset loop on the
@@ -1274,45 +1274,45 @@ against -72.5 dBFS image, -96.0 against -99.2 dBFS offset).
      - Offset, theory
      - Offset, FFT
    * - t0.02
-     - -70.9
-     - -70.9
-     - -97.9
-     - -97.6
+     - -70.8
+     - -70.8
+     - -96.9
+     - -96.6
    * - t0.05
      - -59.5
      - -59.6
-     - -99.1
-     - -98.2
+     - -99.2
+     - -98.6
    * - t0.10
      - -66.0
      - -66.0
-     - -98.9
-     - -99.3
+     - -98.3
+     - -98.8
    * - t0.13
      - -73.6
      - -73.6
-     - -99.1
-     - -98.9
+     - -99.6
+     - -99.5
    * - t0.25+
      - -59.8
      - -59.8
-     - -96.6
      - -96.3
+     - -95.8
    * - t0.25-
      - -57.6
      - -57.6
      - -95.6
-     - -95.6
+     - -95.8
    * - t0.31
      - -59.2
      - -59.2
-     - -96.0
+     - -95.9
      - -95.9
    * - t0.40
-     - -55.0
      - -55.1
-     - -100.2
-     - -100.5
+     - -55.1
+     - -99.1
+     - -99.4
    * - on 3fs/16
      - -41.1
      - -41.1
@@ -1334,45 +1334,45 @@ against -72.5 dBFS image, -96.0 against -99.2 dBFS offset).
      - -84.1
      - -83.2
    * - fs/16+101kHz
-     - -71.0
+     - -70.9
      - -70.9
      - -42.0
      - -42.0
    * - fs/16+101kHz preload
      - -74.2
-     - -74.2
+     - -74.1
      - -77.6
      - -77.6
    * - -0.6 dBFS
-     - -76.8
-     - -77.2
-     - -99.0
-     - -98.7
+     - -76.7
+     - -77.1
+     - -97.0
+     - -96.9
    * - skew step
      - -66.0
-     - -66.1
-     - -98.8
-     - -99.0
+     - -66.0
+     - -98.3
+     - -98.6
    * - TDD+AGC
      - -68.0
      - -68.0
-     - -95.8
-     - -96.2
+     - -96.4
+     - -96.4
    * - t0.13 W=14
      - -64.0
      - -64.0
      - -85.6
      - -85.6
    * - t0.40 W=14
-     - -64.7
-     - -64.7
-     - -85.9
-     - -85.9
+     - -64.6
+     - -64.6
+     - -85.6
+     - -85.5
    * - clip+DC
+     - -72.6
      - -72.7
-     - -72.7
-     - -81.0
-     - -81.1
+     - -80.8
+     - -80.9
 
 The FFT of the bit-exact corrected output agrees with the first-order
 figures to within 0.1 dB for every image figure of the main tones and to
@@ -1407,15 +1407,15 @@ Targets
      - Verdict
    * - Offset spurs, -1 dBFS tones 0.02 to 0.40 fs
      - -85 dBFS
-     - -95.7 to -99.3
+     - -96.4 to -99.7
      - met
    * - Offset spurs, -6 dBFS noise 0.05 to 0.40 fs
      - -85 dBFS
-     - -72.1
+     - -72.2
      - missed by 13 dB
    * - Image spurs, -1 dBFS tones 0.02 to 0.40 fs
      - -72 dBFS
-     - -55.2 to -73.4
+     - -55.3 to -74.3
      - missed by up to 17 dB (0.40 fs); met at 0.02 and 0.13 fs
    * - Image spurs, -6 dBFS noise 0.05 to 0.40 fs
      - -72 dBFS
