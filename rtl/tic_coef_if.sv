@@ -8,8 +8,8 @@ interface tic_coef_if;
   import tic_pkg::*;
 
   logic [NumLanes-1:0][OffsetWidth-1:0] offset;
-  logic [NumLanes-1:0][GainWidth-1:0] gain;
-  logic [NumLanes-1:0][SkewWidth-1:0] skew;
+  logic [NumLanes-1:0][  GainWidth-1:0] gain;
+  logic [NumLanes-1:0][  SkewWidth-1:0] skew;
 
   modport bank(output offset, output gain, output skew);
 

@@ -80,16 +80,16 @@ package tic_pkg;
 
   // Reasons a loop did not learn in the last update
   typedef enum logic [3:0] {
-    ReasonLearned       = 4'd0,
-    ReasonDisabled      = 4'd1,
-    ReasonMode          = 4'd2,
-    ReasonLowPower      = 4'd3,
-    ReasonClipping      = 4'd4,
-    ReasonOffsetTone    = 4'd5,
-    ReasonSpread        = 4'd6,
-    ReasonNyquist       = 4'd7,
-    ReasonNearDc        = 4'd8,
-    ReasonSnapshotLock  = 4'd9
+    ReasonLearned      = 4'd0,
+    ReasonDisabled     = 4'd1,
+    ReasonMode         = 4'd2,
+    ReasonLowPower     = 4'd3,
+    ReasonClipping     = 4'd4,
+    ReasonOffsetTone   = 4'd5,
+    ReasonSpread       = 4'd6,
+    ReasonNyquist      = 4'd7,
+    ReasonNearDc       = 4'd8,
+    ReasonSnapshotLock = 4'd9
   } reason_e;
 
   // APB
@@ -166,7 +166,7 @@ package tic_pkg;
 
   // Per-loop step configuration (OFFSET_STEP, GAIN_STEP, SKEW_STEP)
   typedef struct packed {
-    logic [4:0] leak_shift;  // 0 disables leakage
+    logic [4:0] leak_shift;    // 0 disables leakage
     logic [7:0] gear_updates;
     logic [4:0] shift_final;
     logic [4:0] shift_start;

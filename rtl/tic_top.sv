@@ -25,13 +25,13 @@ module tic_top
     output logic irq,
 
     // APB4 completer
-    input  logic [ApbAddrWidth-1:0] paddr,
-    input  logic psel,
-    input  logic penable,
-    input  logic pwrite,
-    input  logic [ApbDataWidth-1:0] pwdata,
-    input  logic [ApbStrbWidth-1:0] pstrb,
-    input  logic [2:0] pprot,
+    input logic [ApbAddrWidth-1:0] paddr,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [ApbDataWidth-1:0] pwdata,
+    input logic [ApbStrbWidth-1:0] pstrb,
+    input logic [2:0] pprot,
     output logic [ApbDataWidth-1:0] prdata,
     output logic pready,
     output logic pslverr
@@ -71,10 +71,10 @@ module tic_top
   );
 
   tic_coef_bank u_coef_bank (
-      .clk (clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .bank(bank),
-      .coef(coef)
+      .bank (bank),
+      .coef (coef)
   );
 
   // Host side
@@ -89,10 +89,10 @@ module tic_top
   );
 
   tic_seq u_seq (
-      .clk (clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .host(host),
-      .bank(bank)
+      .host (host),
+      .bank (bank)
   );
 
   // The calibration side is not built yet, so its status reads the reset
