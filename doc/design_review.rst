@@ -179,27 +179,29 @@ Second reading
      - high
      - Integer steps are made to sum to exactly zero, with the remainder
        taken from lanes in a fixed order.
-     - Not built (loop)
+     - ``make study``; loop not built
    * - R2
      - A -1 dBFS tone 101 kHz above fs/16 leaves a 10.7 LSB lane-mean
        pattern, below the offset freeze threshold, and the offset loop
        learns it.
      - high
-     - A concentration detector on short block averages freezes the offset
-       loop.
-     - Not built (qualifier)
+     - A concentration detector on short block averages (CONC_SHIFT) freezes
+       the offset loop.
+     - ``make study``; qualifier not built
    * - R3
      - Discarding windows that reach the level makes a lane with slightly high
        gain read low power for a strong unclipped tone, so the gain loop runs
        away.
      - high
      - The tap is saturated at ±level instead of discarding the window.
-     - Not built (capture)
+     - ``make study``; capture not built
    * - R4
      - The tone-cancelling skew form needs both squares of the pair, but the
        next word's lane 0 is never squared.
      - medium
-     - Settled by the statistic chosen in the calibration algorithm.
+     - A window takes lane 15 of the previous word with the sixteen lanes of
+       its word, so every pair product has both of its squares in the same
+       window and no extra squarer is needed.
      - Not built (statistics)
    * - R5
      - The gear schedule advances while gain and skew are frozen for low
