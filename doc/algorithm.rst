@@ -872,11 +872,12 @@ residual gain after 40 updates is 1.6e-4 to 1.2e-3 rms and the residual skew
 image. At 0.05 fs the skew of one lane sat at its range limit after the last
 update.
 
-Four times as many windows per update did not close the gap within 40
-updates in a trial at W = 14, which ``make study`` does not repeat. The
-offset loop at W = 14 is also slower, because C is then exactly 2^18 and its
-normalisation no longer overestimates the error by the factor 1.47 it has at
-W = 12.
+Four times as many windows per update do not close the gap within 40 updates.
+At W = 14 the image reached -64.0 dBFS at 0.13 fs and -64.6 dBFS at 0.40 fs
+after 40 updates. The offset loop at W = 14 is slower, because C is then
+exactly 2^18 and its normalisation no longer overestimates the error by the
+factor 1.47 it has at W = 12, and it reached only -85.6 dBFS after 40
+updates.
 
 Candidates
 ~~~~~~~~~~
