@@ -145,14 +145,20 @@ def clip_rows(words: np.ndarray, output: np.ndarray) -> np.ndarray:
 # Cases
 
 
-def run_tone(case: Case, device, mismatch: cv.Mismatch, coefficients: cr.Coefficients,
-             n_words: int):
+def run_device(case: Case, device, mismatch: cv.Mismatch, coefficients: cr.Coefficients,
+               n_words: int):
+    """Stimulus through the device, with the count of samples off the equations."""
     # One guard word on each side gives every kept word its true neighbours.
     words = cv.adc_words(case.signal, n_words + 2, mismatch, start_word=-1)
     output = device.run(case.name, words, coefficients)
     expected = cr.correct_exact(words[1:-1], coefficients, pad_before=words[0], pad_after=words[-1])
     corrected = output[1:-1]
-    mismatches = int(np.sum(corrected != expected))
+    return words, corrected, int(np.sum(corrected != expected))
+
+
+def run_tone(case: Case, device, mismatch: cv.Mismatch, coefficients: cr.Coefficients,
+             n_words: int):
+    _, corrected, mismatches = run_device(case, device, mismatch, coefficients, n_words)
 
     report = sp.measure_tone(corrected / 4.0, case.freq_fs)
     amplitude = cv.dbfs_to_amplitude(TONE_DBFS)
@@ -196,11 +202,7 @@ def run_tone(case: Case, device, mismatch: cv.Mismatch, coefficients: cr.Coeffic
 
 def run_noise(case: Case, device, mismatch: cv.Mismatch, coefficients: cr.Coefficients,
               n_words: int):
-    words = cv.adc_words(case.signal, n_words + 2, mismatch, start_word=-1)
-    output = device.run(case.name, words, coefficients)
-    expected = cr.correct_exact(words[1:-1], coefficients, pad_before=words[0], pad_after=words[-1])
-    corrected = output[1:-1]
-    mismatches = int(np.sum(corrected != expected))
+    words, corrected, mismatches = run_device(case, device, mismatch, coefficients, n_words)
     ideal = cv.ideal_words(case.signal, n_words)
     noise = case.signal
     freqs = noise.bins / noise.period
