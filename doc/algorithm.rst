@@ -61,8 +61,7 @@ After ``rst_n`` and after a soft reset ``rx_window`` counts as low in the
 cycle before, so the receive hold-off also runs at start-up. A hold-off of
 zero blocks nothing. The correction of word n reaches into words n-1 and n+1
 through the differentiator, so word n is *qualified* when words n-1, n and
-n+1 are all good and n lies inside the accumulation (between its first
-candidate and its last window, both included).
+n+1 are all good.
 
 Window schedule
 ~~~~~~~~~~~~~~~
@@ -76,13 +75,14 @@ An accumulation that starts in cycle r (see below) has its first candidate at
 word ``c0 = r + 2``. At every candidate the LFSR takes five steps, and the
 next candidate is ``32 + s[4:0]`` words later, using the state after the five
 steps. Every candidate advances the LFSR in this way, whether it qualifies or
-not, including the candidate that completes the accumulation. A candidate n
-that is a qualified word gives a window. The schedule never depends on the
-data, on the level test or on a discard.
+not, including the candidate that completes the accumulation. The schedule
+never depends on the data, on the level test or on a discard.
 
-A window is lane 15 of word n-1 followed by the sixteen lanes of word n,
-seventeen tap samples in all. Lane 15 of word n-1 is clean because its own
-differentiator reaches only into words n-1 and n.
+A window is the sixteen lanes of word n followed by lane 0 of word n+1,
+seventeen tap samples in all, and it is kept when words n and n+1 are both
+qualified words. Its four input words n-1 to n+2 are then all good, because
+lane 0 of word n+1 is corrected with the help of word n+2. A candidate whose
+window is not kept is simply passed over.
 
 Start of an accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -110,8 +110,8 @@ half LSB):
 
 .. code-block:: text
 
-   v[-1] = sat(s15(n-1), -L, L)
-   v[k]  = sat(sk(n),    -L, L)          k = 0..15
+   v[k]  = sat(sk(n),     -L, L)         k = 0..15
+   v[16] = sat(s0(n+1),   -L, L)
 
 No window is discarded for its level. Discarding windows whose samples reach
 the level biases the gain loop for strong tones, because a lane with more
@@ -123,24 +123,23 @@ Window products
 ~~~~~~~~~~~~~~~
 
 The shared 13 x 13 multiplier forms 32 products per window, and the lane RAM
-(16 words of 82 bits) accumulates them per lane:
+(16 words of 81 bits) accumulates them per lane:
 
 .. code-block:: text
 
    P[l] += v[l] * v[l]                   l = 0..15
-   R[l] += v[l] * v[l+1]                 l = 0..14
-   R[15] += v[-1] * v[0]
+   R[l] += v[l] * v[l+1]                 l = 0..15
 
 P[l] is 40 bits unsigned and R[l] 41 bits signed, enough for 2^16 windows.
-R[15] is the product of lane 15 and lane 0 across the word boundary, taken on
-the low side of lane 0. The first window of an accumulation writes its
+R[15] is the product of lane 15 with lane 0 of the next word, so v[16] is
+the one sample of a window that is not squared. The first window of an accumulation writes its
 products without reading the RAM. The order in which the 32 products are
 formed is free, since only the sums are specified.
 
 Clip count
 ~~~~~~~~~~
 
-CL counts the windows in which word n-1 or word n has the raw clip flag of
+CL counts the windows in which word n or word n+1 has the raw clip flag of
 the tap. It is 17 bits wide.
 
 Lane means
@@ -148,7 +147,8 @@ Lane means
 
 Sixteen full-rate accumulators sum the tap of every qualified word, before
 the level saturation, over the first 2^18 qualified words of the
-accumulation:
+accumulation. The accumulation's words run from its first candidate c0 to
+the word n_last of its last window, both included:
 
 .. code-block:: text
 

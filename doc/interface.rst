@@ -309,7 +309,7 @@ so the first output words after reset do not depend on what came before.
 
 If ``rst_n`` is high in cycle r and low in cycle r-1, cycle r is the first
 cycle after reset. An APB transfer whose setup phase is in cycle r completes
-in cycle r+1 with no wait state, like any other. A word presented in cycle r
+like any other: a write in cycle r+1, a read in cycle r+2. A word presented in cycle r
 appears at the output in cycle r+6.
 
 The soft reset (CMD.SOFT_RESET) clears the calibration state: capture,
@@ -319,20 +319,28 @@ coefficients in the active bank, the configuration registers, MODE_REQ, the
 mode in force, IRQ_STATUS, IRQ_ENABLE and the correction path untouched, and
 reloads the shadow copy from the active copy. If the CMD write completes in
 cycle a, the soft reset acts at the end of cycle a+1. A transfer whose setup
-phase is in cycle a+1 completes in cycle a+2 with no wait state and sees the
-cleared state. Like every CMD write, a soft reset is held while a commit
+phase is in cycle a+1 completes with its usual timing and sees the cleared
+state. Like every CMD write, a soft reset is held while a commit
 window or a restore check is in flight, so it cannot split a commit.
 
 APB transfers
 -------------
 
-Every transfer completes with no wait state except in these cases, where
-PREADY stays low until the condition has cleared:
+A write completes with no wait state. A read takes one wait state, because
+its data comes from a register: if its access phase starts in cycle e, PREADY
+is low in cycle e and high in cycle e+1, and PRDATA in cycle e+1 holds what
+the addressed register contained in cycle e. Both are held longer in the
+cases below, where PREADY stays low until the condition has cleared and the
+read data is then taken one cycle before the transfer completes:
 
 * a write to a SHADOW register, CMD or MODE_REQ while a commit window or a
   restore check is in flight;
 * a read of a SHADOW or ACTIVE register while a CRC walk (snapshot or restore)
   or the loop engine is reading the bank;
+* a read of a STAT_P or STAT_R register, which takes at least two wait
+  states because the lane RAM is read through its one port, and more while
+  the statistics engine or the loop engine uses that port. It returns the
+  sums as they stood when the RAM word was read;
 * a write to a SHADOW register with exactly one of PSTRB[1:0] high in the same
   case, because the byte merge reads the current value through the bank's
   single read port.
@@ -512,6 +520,60 @@ Register map
      - ACTIVE_SKEW[k]
      - RO
      - Active skew of lane k
+   * - 0x400 + 16k
+     - STAT_P_LOW[k]
+     - RO
+     - Bits 31:0 of P[k], the sum of squares of lane k
+   * - 0x404 + 16k
+     - STAT_P_HIGH[k]
+     - RO
+     - [7:0] bits 39:32 of P[k]
+   * - 0x408 + 16k
+     - STAT_R_LOW[k]
+     - RO
+     - Bits 31:0 of R[k], the sum of products of lane k with lane k+1
+   * - 0x40C + 16k
+     - STAT_R_HIGH[k]
+     - RO
+     - Bits 40:32 of R[k], sign-extended
+   * - 0x500 + 4k
+     - STAT_M[k]
+     - RO
+     - M[k], the lane sum of lane k, sign-extended
+   * - 0x540
+     - STAT_COUNT
+     - RO
+     - [18:0] C, the qualified words in the lane sums
+   * - 0x544
+     - STAT_CLIP
+     - RO
+     - [16:0] CL, the windows with a raw clip code
+   * - 0x548
+     - STAT_CONC_BLOCKS
+     - RO
+     - [10:0] J, the completed blocks of the concentration detector
+   * - 0x54C
+     - STAT_CONC_SUM
+     - RO
+     - BS, sign-extended
+   * - 0x550
+     - STAT_CONC_SQ_LOW
+     - RO
+     - Bits 31:0 of BQ
+   * - 0x554
+     - STAT_CONC_SQ_HIGH
+     - RO
+     - [3:0] bits 35:32 of BQ
+
+The statistics registers show the sums of the calibration algorithm
+(*Statistics* in the calibration algorithm) for the accumulation in
+progress, or for the last one once it has ended, and they are meant for
+bring-up and for verification. The lane sums, C, CL and the concentration
+sums are cleared when an accumulation starts, by a soft reset and by
+``rst_n``. STAT_P and STAT_R read zero from the start of an accumulation, a
+soft reset or ``rst_n`` until the first window of the accumulation has been
+written to the lane RAM. The timing of every statistic is given in
+*Statistics timing* below.
 
 Every other offset below 0x1000 is unmapped. The meaning of the calibration
 fields (steps, gears, thresholds, hold-offs, health reasons) is given in the
@@ -549,6 +611,34 @@ REASON codes of the health registers:
      - near DC
    * - 9
      - commit held by the snapshot lock
+
+Statistics timing
+~~~~~~~~~~~~~~~~~
+
+Input word n is presented in cycle n and appears on the statistics tap in
+cycle n+6. The statistics registers and WINDOW_COUNT follow it as below,
+where "from cycle c" means that a register contains the new value in cycle c
+and every later cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Statistic
+     - Includes word n or the window at word n
+   * - STAT_M, STAT_COUNT
+     - from cycle n+8
+   * - STAT_CONC_BLOCKS, STAT_CONC_SUM, STAT_CONC_SQ
+     - a block whose last word is n, from cycle n+40 at the latest; the three
+       may change in different cycles before that
+   * - STAT_P, STAT_R, STAT_CLIP, WINDOW_COUNT
+     - from cycle n+48 at the latest; WINDOW_COUNT counts a window only once
+       its products are in the lane RAM
+
+The values therefore agree with one another once the accumulation has
+ended (WINDOW_COUNT equal to 2^LOG_WINDOWS) and 48 cycles have passed. A
+read that is made while
+windows are still arriving may combine sums of different windows.
 
 Commands
 --------
@@ -654,5 +744,10 @@ Requests that meet
        high need no merge read and are not held by this rule.
    * - Calibration event and a W1C write to the same IRQ_STATUS bit
      - The bit stays set.
+   * - STAT_P or STAT_R read against a window being accumulated or a loop
+       pass over the lane RAM
+     - The read is held until the RAM port is free. A window is accumulated
+       in at most 32 port cycles and windows start at least 32 cycles apart,
+       so the wait is bounded by the gaps of the capture schedule.
    * - APB access in the first cycle after ``rst_n`` or a soft reset
-     - Completes normally with no wait state and sees the reset values.
+     - Completes with its usual timing and sees the reset values.

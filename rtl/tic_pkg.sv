@@ -55,6 +55,19 @@ package tic_pkg;
   localparam int unsigned LogWindowsMax = 16;
   localparam int unsigned MeanCyclesLog = 18;
 
+  // Statistics widths
+  localparam int unsigned PowerSumWidth = 40;  // P[l], unsigned
+  localparam int unsigned PairSumWidth = 41;  // R[l], signed
+  localparam int unsigned LaneRamWidth = PowerSumWidth + PairSumWidth;
+  localparam int unsigned LaneSumWidth = 31;  // M[l], signed
+  localparam int unsigned CountWidth = MeanCyclesLog + 1;  // C
+  localparam int unsigned ClipCountWidth = LogWindowsMax + 1;  // CL
+  localparam int unsigned ConcBlockWords = 64;
+  localparam int unsigned ConcBlocksLog = 10;
+  localparam int unsigned ConcBlockWidth = ConcBlocksLog + 1;  // J
+  localparam int unsigned ConcSumWidth = 23;  // BS, signed
+  localparam int unsigned ConcSquareWidth = 36;  // BQ, unsigned
+
   // Modes
   typedef enum logic [1:0] {
     ModeFreeze     = 2'd0,
@@ -129,6 +142,19 @@ package tic_pkg;
   localparam logic [ApbAddrWidth-1:0] RegGear = 12'h078;
   localparam logic [ApbAddrWidth-1:0] RegShadowBase = 12'h100;
   localparam logic [ApbAddrWidth-1:0] RegActiveBase = 12'h200;
+  localparam logic [ApbAddrWidth-1:0] RegStatBase = 12'h400;
+  localparam logic [ApbAddrWidth-1:0] RegStatEnd = 12'h554;  // last mapped word
+
+  // Statistics window: word index from RegStatBase
+  localparam int unsigned StatIndexWidth = 7;
+  localparam int unsigned StatPairWords = 4;  // P low, P high, R low, R high
+  localparam int unsigned StatIndexLaneSum = 64;  // STAT_M[0]
+  localparam int unsigned StatIndexCount = 80;
+  localparam int unsigned StatIndexClip = 81;
+  localparam int unsigned StatIndexConcBlocks = 82;
+  localparam int unsigned StatIndexConcSum = 83;
+  localparam int unsigned StatIndexConcSquareLow = 84;
+  localparam int unsigned StatIndexConcSquareHigh = 85;
 
   // Coefficient windows: base + 0x40 * kind + 4 * lane
   localparam int unsigned CoefKindStride = 'h40;

@@ -13,6 +13,7 @@ module tic_regs
     input logic rst_n,
     tic_apb_if.completer apb,
     tic_host_if.regs host,
+    tic_stat_rd_if.regs stat_rd,
     output cal_cfg_t cal_cfg,
     input cal_status_t cal_status,
     output logic irq
@@ -330,7 +331,11 @@ module tic_regs
   assign host.coef_lane = apb.paddr[KindLsb-1:LaneLsb];
   assign host.coef_wdata = merged[CoefWidth-1:0];
 
+  // Statistics window, not decoded yet
+  assign stat_rd.req = 1'b0;
+  assign stat_rd.index = '0;
+
   logic unused_inputs;
-  assign unused_inputs = ^{apb.pprot, apb.paddr[1:0], host.soft_reset};
+  assign unused_inputs = ^{apb.pprot, apb.paddr[1:0], host.soft_reset, stat_rd.ack, stat_rd.rdata};
 
 endmodule

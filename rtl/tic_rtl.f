@@ -4,6 +4,7 @@ rtl/tic_host_if.sv
 rtl/tic_bank_if.sv
 rtl/tic_coef_if.sv
 rtl/tic_tap_if.sv
+rtl/tic_stat_rd_if.sv
 rtl/tic_input.sv
 rtl/tic_lane.sv
 rtl/tic_skew_diff.sv

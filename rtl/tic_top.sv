@@ -42,6 +42,7 @@ module tic_top
   tic_bank_if bank ();
   tic_coef_if coef ();
   tic_tap_if tap ();
+  tic_stat_rd_if stat_rd ();
 
   cal_cfg_t cal_cfg;
   cal_status_t cal_status;
@@ -83,6 +84,7 @@ module tic_top
       .rst_n(rst_n),
       .apb(apb),
       .host(host),
+      .stat_rd(stat_rd),
       .cal_cfg(cal_cfg),
       .cal_status(cal_status),
       .irq(irq)
@@ -98,8 +100,10 @@ module tic_top
   // The calibration side is not built yet, so its status reads the reset
   // values of the specification and its inputs are unused.
   assign cal_status = '0;
+  assign stat_rd.ack = stat_rd.req;
+  assign stat_rd.rdata = '0;
 
   logic unused_cal;
-  assign unused_cal = ^{cal_cfg, rx_window, agc_step, tap.valid, tap.clip, tap.sample};
+  assign unused_cal = ^{cal_cfg, rx_window, agc_step, tap.valid, tap.clip, tap.sample, stat_rd.index};
 
 endmodule
