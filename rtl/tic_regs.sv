@@ -1,10 +1,13 @@
 // APB4 register block
 //
-// Every access is decoded combinationally from PADDR and completes in its
-// first access cycle unless a commit window, a restore check or a busy bank
-// read port holds it. Writes merge the strobed bytes into the current
-// register contents and take effect at the end of the completing cycle. CMD
-// writes reach the sequencer as one-cycle pulses in the following cycle.
+// Writes are decoded from PADDR and complete in their first access cycle
+// unless a commit window, a restore check or a busy bank read port holds
+// them. They merge the strobed bytes into the current contents and take
+// effect at the end of the completing cycle, and CMD writes reach the
+// sequencer as one-cycle pulses in the following cycle. A read loads PRDATA
+// and its error into registers in the first access cycle that nothing holds,
+// which for the statistics window is the cycle of stat_rd.ack, and completes
+// in the next cycle, so PRDATA never depends on PADDR in the same cycle.
 
 module tic_regs
   import tic_pkg::*;
@@ -25,6 +28,7 @@ module tic_regs
   localparam int unsigned LaneLsb = 2;
   localparam logic [1:0] UnusedKind = 2'b11;
   localparam int unsigned ActiveWindowBit = 9;
+  localparam int unsigned StatWindowLsb = LaneLsb + StatIndexWidth;
 
   cal_cfg_t cfg;
   mode_e mode_req;
@@ -52,6 +56,9 @@ module tic_regs
   logic shadow_sel;
   logic active_sel;
   logic coef_sel;
+  logic stat_window;
+  logic [StatIndexWidth-1:0] stat_index;
+  logic stat_sel;
   logic mapped;
   logic read_only;
   logic cmd_sel;
@@ -60,7 +67,14 @@ module tic_regs
   logic update_cfg_sel;
 
   logic partial_coef_write;
-  logic hold;
+  logic write_hold;
+  logic read_hold;
+  logic access;
+  logic read_take;
+  logic read_ready;
+  logic read_error;
+  logic [ApbDataWidth-1:0] read_view;
+  logic [ApbDataWidth-1:0] read_data;
   logic done;
   logic error;
   logic cmd_multiple;
@@ -87,6 +101,12 @@ module tic_regs
   assign mode_req_sel = reg_addr == RegModeReq;
   assign irq_status_sel = reg_addr == RegIrqStatus;
   assign update_cfg_sel = reg_addr == RegUpdateCfg;
+
+  // Statistics window, mapped up to STAT_CONC_SQ_HIGH
+  assign stat_window = reg_addr[ApbAddrWidth-1:StatWindowLsb] ==
+      RegStatBase[ApbAddrWidth-1:StatWindowLsb];
+  assign stat_index = reg_addr[StatWindowLsb-1:LaneLsb];
+  assign stat_sel = stat_window && stat_index <= StatIndexWidth'(StatIndexConcSquareHigh);
 
   // STATUS
   always_comb begin
@@ -185,8 +205,9 @@ module tic_regs
   // The coefficient word arrives late from the bank, so it joins last
   assign coef_sel = shadow_sel || active_sel;
   assign current = coef_sel ? ApbDataWidth'(signed'(host.coef_rdata)) : register_view;
-  assign mapped = coef_sel || register_mapped;
-  assign read_only = active_sel || (!coef_sel && register_read_only);
+  assign mapped = coef_sel || stat_sel || register_mapped;
+  assign read_only = active_sel || stat_sel || (!coef_sel && register_read_only);
+  assign read_view = stat_sel ? stat_rd.rdata : current;
 
   // Byte strobe merge
   always_comb begin
@@ -228,17 +249,36 @@ module tic_regs
   // a coefficient read.
   assign partial_coef_write = shadow_sel && (apb.pstrb[0] ^ apb.pstrb[1]);
 
-  assign hold = (apb.pwrite && (shadow_sel || cmd_sel || mode_req_sel) &&
-                 (host.commit_busy || host.restore_busy)) ||
-      (host.coef_busy && (apb.pwrite ? partial_coef_write : shadow_sel || active_sel));
+  assign write_hold = ((shadow_sel || cmd_sel || mode_req_sel) &&
+                       (host.commit_busy || host.restore_busy)) ||
+      (host.coef_busy && partial_coef_write);
+  assign read_hold = (host.coef_busy && coef_sel) || (stat_sel && !stat_rd.ack);
+
+  // Read data register
+  assign access = rst_n && apb.psel && apb.penable;
+  assign read_take = access && !apb.pwrite && !read_ready && !read_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_ready <= 1'b0;
+      read_error <= 1'b0;
+    end else begin
+      read_ready <= read_take;
+      if (read_take) read_error <= !mapped;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_take) read_data <= mapped ? read_view : '0;
+  end
 
   // Completion
-  assign done = rst_n && apb.psel && apb.penable && !hold;
+  assign done = access && (apb.pwrite ? !write_hold : read_ready);
   assign write_done = done && apb.pwrite && !error;
 
   assign apb.pready = done;
-  assign apb.pslverr = done && error;
-  assign apb.prdata = (done && !apb.pwrite && !error) ? current : '0;
+  assign apb.pslverr = done && (apb.pwrite ? error : read_error);
+  assign apb.prdata = (access && read_ready) ? read_data : '0;
 
   // Read-write registers
   always_ff @(posedge clk) begin
@@ -331,11 +371,11 @@ module tic_regs
   assign host.coef_lane = apb.paddr[KindLsb-1:LaneLsb];
   assign host.coef_wdata = merged[CoefWidth-1:0];
 
-  // Statistics window, not decoded yet
-  assign stat_rd.req = 1'b0;
-  assign stat_rd.index = '0;
+  // Statistics engine side, held until ack and dropped once the data is in
+  assign stat_rd.req = access && !apb.pwrite && stat_sel && !read_ready;
+  assign stat_rd.index = stat_index;
 
   logic unused_inputs;
-  assign unused_inputs = ^{apb.pprot, apb.paddr[1:0], host.soft_reset, stat_rd.ack, stat_rd.rdata};
+  assign unused_inputs = ^{apb.pprot, apb.paddr[1:0], host.soft_reset};
 
 endmodule

@@ -47,6 +47,21 @@
 #define TIC_GAIN_BITS   12
 #define TIC_SKEW_BITS   12
 
+/* Statistics window, read-only */
+#define TIC_REG_STAT_P_LOW(k)      (0x400u + 16u * (k))
+#define TIC_REG_STAT_P_HIGH(k)     (0x404u + 16u * (k))
+#define TIC_REG_STAT_R_LOW(k)      (0x408u + 16u * (k))
+#define TIC_REG_STAT_R_HIGH(k)     (0x40Cu + 16u * (k))
+#define TIC_REG_STAT_M(k)          (0x500u + 4u * (k))
+#define TIC_REG_STAT_COUNT         0x540u
+#define TIC_REG_STAT_CLIP          0x544u
+#define TIC_REG_STAT_CONC_BLOCKS   0x548u
+#define TIC_REG_STAT_CONC_SUM      0x54Cu
+#define TIC_REG_STAT_CONC_SQ_LOW   0x550u
+#define TIC_REG_STAT_CONC_SQ_HIGH  0x554u
+#define TIC_REG_STAT_FIRST         TIC_REG_STAT_P_LOW(0)
+#define TIC_REG_STAT_LAST          TIC_REG_STAT_CONC_SQ_HIGH
+
 /* Modes */
 #define TIC_MODE_FREEZE     0u
 #define TIC_MODE_TRACK      1u
@@ -116,6 +131,19 @@
 #define TIC_HEALTH_CLAMPED       (1u << 7)
 #define TIC_HEALTH_UPDATES_LSB   8
 #define TIC_HEALTH_LAST_STEP_LSB 16
+
+/* STAT_* fields; P, R, M and BS are sums, BQ a sum of squares */
+#define TIC_STAT_P_HIGH_MASK         0xFFu      /* P[39:32] */
+#define TIC_STAT_P_BITS              40
+#define TIC_STAT_R_HIGH_BITS         9          /* R[40:32], sign-extended */
+#define TIC_STAT_R_BITS              41
+#define TIC_STAT_M_BITS              31         /* sign-extended */
+#define TIC_STAT_COUNT_MASK          0x7FFFFu
+#define TIC_STAT_CLIP_MASK           0x1FFFFu
+#define TIC_STAT_CONC_BLOCKS_MASK    0x7FFu
+#define TIC_STAT_CONC_SUM_BITS       23         /* sign-extended */
+#define TIC_STAT_CONC_SQ_HIGH_MASK   0xFu       /* BQ[35:32] */
+#define TIC_STAT_CONC_SQ_BITS        36
 
 /* Reset values of the read-write registers */
 #define TIC_RESET_UPDATE_CFG   0x0000070Cu

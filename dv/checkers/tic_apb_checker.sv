@@ -1,4 +1,4 @@
-// APB4 protocol at the register block's completer port
+// APB4 protocol and statistics reads at the register block's ports
 
 module tic_apb_checker
   import tic_pkg::*;
@@ -13,7 +13,10 @@ module tic_apb_checker
     input logic [ApbStrbWidth-1:0] pstrb,
     input logic [ApbDataWidth-1:0] prdata,
     input logic pready,
-    input logic pslverr
+    input logic pslverr,
+    input logic stat_req,
+    input logic [StatIndexWidth-1:0] stat_index,
+    input logic stat_ack
 );
 
   default clocking @(posedge clk);
@@ -23,11 +26,16 @@ module tic_apb_checker
   logic waiting;
   logic setup;
   logic request_stable;
+  logic [ApbAddrWidth-1:0] word_addr;
+  logic stat_read;
 
   assign access = psel && penable;
   assign waiting = access && !pready;
   assign setup = psel && !penable;
   assign request_stable = $stable({paddr, pwrite, pwdata, pstrb});
+  assign word_addr = {paddr[ApbAddrWidth-1:2], 2'b00};
+  assign stat_read = rst_n && access && !pwrite && word_addr >= RegStatBase &&
+      word_addr <= RegStatEnd;
 
   // Completer, also while rst_n is low
   ready_in_access :
@@ -45,6 +53,42 @@ module tic_apb_checker
   rdata_only_on_read :
   assert property (prdata != '0 |-> pready && !pwrite && !pslverr)
   else $error("PRDATA non-zero outside a completing read");
+
+  response_known :
+  assert property (!$isunknown({pready, pslverr, prdata}))
+  else $error("PREADY, PSLVERR or PRDATA unknown");
+
+  // A read takes its data in one access cycle and completes in the next, so
+  // it never completes in its first access cycle or in the first cycle after
+  // rst_n.
+  read_wait_state :
+  assert property (pready && !pwrite |-> $past(rst_n && access && !pwrite && !pready))
+  else $error("read completed without a wait state");
+
+  // Statistics window handshake
+  stat_req_in_read :
+  assert property (stat_req |-> stat_read && !pready)
+  else $error("stat_rd.req outside the wait states of a statistics read");
+
+  stat_index_decoded :
+  assert property (stat_req |-> stat_index == StatIndexWidth'((word_addr - RegStatBase) >> 2))
+  else $error("stat_rd.index does not match PADDR");
+
+  stat_req_first_cycle :
+  assert property (stat_read && $past(setup) |-> stat_req)
+  else $error("statistics read without stat_rd.req in its first access cycle");
+
+  stat_req_held :
+  assert property (disable iff (!rst_n) stat_req && !stat_ack |=> stat_req && $stable(stat_index))
+  else $error("stat_rd.req dropped or its index changed before ack");
+
+  stat_done_after_ack :
+  assert property (disable iff (!rst_n) stat_req && stat_ack |=> !stat_req && pready)
+  else $error("statistics read not completed in the cycle after ack");
+
+  stat_done_needs_ack :
+  assert property (stat_read && pready |-> $past(stat_req && stat_ack))
+  else $error("statistics read completed without ack");
 
   // Requester. A transfer in progress when rst_n falls is abandoned.
   setup_then_access :

@@ -11,7 +11,10 @@ bind tic_regs tic_apb_checker u_apb_checker (
     .pstrb(apb.pstrb),
     .prdata(apb.prdata),
     .pready(apb.pready),
-    .pslverr(apb.pslverr)
+    .pslverr(apb.pslverr),
+    .stat_req(stat_rd.req),
+    .stat_index(stat_rd.index),
+    .stat_ack(stat_rd.ack)
 );
 
 bind tic_coef_bank tic_coef_bank_checker u_coef_bank_checker (

@@ -16,7 +16,8 @@ struct Model::State {
   RegisterFile registers;
   CalibrationStatus calibration;
   uint64_t cycle = 0;
-  int port_choice = -1;  // the design's port state in a bounded cycle
+  int port_choice = -1;   // the design's port state in a bounded cycle
+  int previous_age = 0;   // snapshot_age() of the cycle before
 
   void reset() {
     datapath.reset();
@@ -24,14 +25,15 @@ struct Model::State {
     sequencer.reset();
     registers.reset();
     calibration = CalibrationStatus{};
+    previous_age = 0;
   }
 
   RegisterFile::Access decode() const {
-    bool port_busy = sequencer.bank_port_busy();
-    if (port_choice >= 0 && sequencer.bank_port_bounded()) {
-      port_busy = port_choice != 0;
-    }
-    return registers.decode(in, sequencer, bank, calibration, port_busy);
+    RegisterFile::Port port;
+    port.busy = sequencer.bank_port_busy();
+    port.bounded = sequencer.bank_port_bounded();
+    port.choice = port_choice;
+    return registers.decode(in, sequencer, bank, calibration, port);
   }
 };
 
@@ -70,6 +72,7 @@ void Model::tick() {
 
   const RegisterFile::Access access = s.decode();
   s.port_choice = -1;
+  s.previous_age = s.sequencer.snapshot_age();
   const bool clean = access.ready && !access.error;
 
   s.datapath.clock(s.in.adc_valid, s.in.adc, s.bank.active_set(),
@@ -102,8 +105,16 @@ bool Model::port_bounded() const {
 }
 
 bool Model::port_access() const {
-  const RegisterFile::Access access = state_->decode();
-  return access.port_wait;
+  return state_->in.rst_n && state_->decode().port_question;
+}
+
+int Model::port_age() const {
+  const State& s = *state_;
+  return s.in.pwrite ? s.sequencer.snapshot_age() : s.previous_age;
+}
+
+bool Model::prdata_predicted() const {
+  return state_->decode().rdata_predicted;
 }
 
 void Model::follow_port(bool busy) { state_->port_choice = busy ? 1 : 0; }

@@ -48,20 +48,24 @@ enum CoefKind { kOffset = 0, kGain = 1, kSkew = 2 };
 //   * Transfers that wait on the bank's read port (SHADOW and ACTIVE reads,
 //     and SHADOW writes with exactly one of PSTRB[1:0] high) are held
 //     exactly from a+4 to a+48. From a+1 to a+3 and from a+49 to a+51 the
-//     design may hold or complete them, and port_bounded() is true. The data
-//     and PSLVERR of such a transfer are exact once it completes.
+//     design may hold or let them through, and port_bounded() is true. A
+//     write shows the choice in the same cycle. A read takes its data in the
+//     first cycle the port lets it and completes in the next, so it shows
+//     the choice one cycle later. The data and PSLVERR of such a transfer
+//     are exact once it completes.
 //   * A RELEASE or soft reset that acts during the walk leaves the rest of
 //     the walk bounded, because the specification does not say whether the
 //     walk stops.
-// In a bounded cycle the testbench passes the design's choice to
-// follow_port(), so that a write completes in the model when it does in the
-// design, and checks that the choices form one walk. snapshot_in_flight() is
-// true from a+1 to a+51, and snapshot_age() counts those cycles from 1 while
-// the walk is not abandoned. STATUS.SNAP_LOCK (from a+2), RELEASE, the
-// restore check (its reads are held exactly from a+1 to a+48) and its commit
-// are exact. With no calibration side built, the loop engine never reads the
-// bank, and HEALTH_*, UPDATE_COUNT, WINDOW_COUNT, GEAR, STATUS.UPDATE_BUSY
-// and the calibration IRQ bits keep their reset values.
+// The testbench passes the design's choice to follow_port(), so that a
+// transfer completes in the model when it does in the design, and checks
+// that the choices form one walk. snapshot_in_flight() is true from a+1 to
+// a+51, and snapshot_age() counts those cycles from 1 while the walk is not
+// abandoned. STATUS.SNAP_LOCK (from a+2), RELEASE, the restore check (its
+// reads are held exactly from a+1 to a+48) and its commit are exact. With no
+// calibration side built, the loop engine never reads the bank, and
+// HEALTH_*, UPDATE_COUNT, WINDOW_COUNT, GEAR, STATUS.UPDATE_BUSY and the
+// calibration IRQ bits keep their reset values. The STAT_* registers are
+// decoded but not predicted, see prdata_predicted().
 class Model {
  public:
   Model();
@@ -87,12 +91,19 @@ class Model {
   int snapshot_age() const;
 
   // The bank's read port in a bounded cycle. port_access() tells whether the
-  // transfer last given to eval() waits on nothing but the port, and
-  // follow_port() makes the model take the design's port state until the
+  // outputs for the transfer last given to eval() depend on the port state
+  // of a bounded cycle, which is this cycle for a write and the cycle before
+  // for a read. port_age() gives snapshot_age() of that cycle, and
+  // follow_port() makes the model take the design's state of it until the
   // next tick(). Call eval() again for the outputs with that state.
   bool port_bounded() const;
   bool port_access() const;
+  int port_age() const;
   void follow_port(bool busy);
+
+  // False when the read completing in this cycle returns data the model
+  // does not predict, which is every STAT_* register for now
+  bool prdata_predicted() const;
 
  private:
   struct State;

@@ -293,9 +293,21 @@ void test_reset_values() {
     check_equal(t.rdata, e.value, "reset value");
   }
   for (uint32_t addr : {0x03Cu, 0x06Cu, 0x07Cu, 0x0FCu, 0x1C0u, 0x2C0u,
-                        0xFFCu}) {
+                        0x558u, 0x5FCu, 0xFFCu}) {
     const Transfer t = bench.read(addr);
     check(t.error && t.rdata == 0, "unmapped read fails with zero data");
+  }
+
+  // Reads take one wait state, writes none
+  const uint64_t read_setup = bench.now();
+  check_equal(bench.read(0x000).done, read_setup + 2, "read wait state");
+  const uint64_t write_setup = bench.now();
+  check_equal(bench.write(0x014, 0).done, write_setup + 1, "write wait state");
+
+  // Statistics window: read-only, data not predicted yet
+  for (uint32_t addr : {0x400u, 0x4FCu, 0x500u, 0x53Cu, 0x540u, 0x554u}) {
+    check(!bench.read(addr).error, "STAT_* reads without error");
+    check(bench.write(addr, 0).error, "STAT_* write fails");
   }
   check(bench.write(0x000, 0).error, "ID write fails");
   check(bench.write(0x240, 1).error, "ACTIVE write fails");
@@ -375,10 +387,10 @@ void test_commit_and_bypass() {
   for (int i = 0; i < 4; ++i) {
     const Transfer status = bench.read(kStatus);
     const bool busy = status.rdata & (1u << 2);
-    check(busy == (status.done <= second + 4), "COMMIT_BUSY window");
+    check(busy == (status.done - 1 <= second + 4), "COMMIT_BUSY window");
   }
   const Transfer early_offset = bench.read(0x208);
-  check_equal(early_offset.done, second + 10, "bench timing");
+  check_equal(early_offset.done, second + 15, "bench timing");
   check_equal(early_offset.rdata, 0x123, "ACTIVE_OFFSET after commit");
   check_equal(bench.model.active(tic::kSkew, 2), 0x456, "ACTIVE_SKEW");
   bench.idle(20);
@@ -451,11 +463,13 @@ void test_restore_and_snapshot() {
   check_equal(bench.model.active(tic::kOffset, 7), set.offset[7], "restored");
 
   // Snapshot of the restored bank, then RELEASE
+  // The reads take their data in a+4, a+7, ..., so one of them falls on a+52
   const uint64_t s = bench.write(kCmd, 1u << 2).done;
+  bench.idle(2);
   uint64_t valid_from = 0;
   for (int i = 0; i < 60 && valid_from == 0; ++i) {
     const Transfer status = bench.read(kStatus);
-    if (status.rdata & (1u << 5)) valid_from = status.done;
+    if (status.rdata & (1u << 5)) valid_from = status.done - 1;
     check(status.rdata & (1u << 4), "lock shows from a+2");
   }
   check(valid_from >= s + 49 && valid_from <= s + 52,
@@ -469,12 +483,12 @@ void test_restore_and_snapshot() {
               "RELEASE clears lock and SNAP_VALID");
 
   // Soft reset under a fresh lock: shadow reloaded, lock gone, next
-  // transfer without wait state
+  // transfer with its usual timing
   bench.write(kCmd, 1u << 2);
   bench.write(0x100, 77);
   const uint64_t soft = bench.write(kCmd, 1u << 1).done;
   const Transfer after = bench.read(0x100);
-  check_equal(after.done, soft + 2, "read after soft reset not held");
+  check_equal(after.done, soft + 3, "read after soft reset not held");
   check_equal(after.rdata, static_cast<uint32_t>(set.offset[0]),
               "soft reset reloads the shadow");
   check_equal(bench.read(kStatus).rdata, 3, "soft reset clears the lock");

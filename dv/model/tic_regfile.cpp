@@ -41,6 +41,10 @@ int window_lane(uint32_t offset) {
   return static_cast<int>((offset & 0x3Fu) / 4u);
 }
 
+bool in_stat_window(uint32_t offset) {
+  return offset >= TIC_REG_STAT_FIRST && offset <= TIC_REG_STAT_LAST;
+}
+
 }  // namespace
 
 const std::array<RegisterFile::ConfigField, RegisterFile::kConfigRegs>
@@ -69,6 +73,12 @@ void RegisterFile::reset() {
   irq_status_ = 0;
   irq_enable_ = 0;
   irq_ = false;
+  read_pending_ = false;
+  read_taken_ = false;
+  read_bounded_ = false;
+  read_value_ = 0;
+  read_error_ = false;
+  read_predicted_ = true;
 }
 
 int RegisterFile::config_index(uint32_t offset) {
@@ -78,11 +88,24 @@ int RegisterFile::config_index(uint32_t offset) {
   return -1;
 }
 
+// Statistics registers. The statistics side is not modelled yet, so every
+// STAT_* read is left unchecked: its data is not predicted, and it is taken to
+// be acknowledged in its first access cycle, which a lane RAM read is not.
+// A model of the statistics returns their values here with predicted set.
+uint32_t RegisterFile::statistic(uint32_t offset, bool& predicted) const {
+  (void)offset;
+  predicted = false;
+  return 0;
+}
+
 uint32_t RegisterFile::read(uint32_t offset, const Sequencer& sequencer,
                             const CoefBank& bank,
                             const CalibrationStatus& calibration,
-                            bool& mapped) const {
+                            bool& mapped, bool& predicted) const {
   mapped = true;
+  predicted = true;
+
+  if (in_stat_window(offset)) return statistic(offset, predicted);
 
   // Coefficient windows, sign-extended
   if (in_window(offset, TIC_REG_SHADOW_OFFSET(0))) {
@@ -226,7 +249,7 @@ void RegisterFile::write(uint32_t offset, uint32_t wdata, uint32_t byte_mask,
 
 RegisterFile::Access RegisterFile::decode(
     const PortIn& in, const Sequencer& sequencer, const CoefBank& bank,
-    const CalibrationStatus& calibration, bool port_busy) const {
+    const CalibrationStatus& calibration, const Port& port) const {
   Access access;
   if (!in.rst_n || !in.psel || !in.penable) return access;
 
@@ -234,34 +257,69 @@ RegisterFile::Access RegisterFile::decode(
   const bool shadow = in_window(offset, TIC_REG_SHADOW_OFFSET(0));
   const bool active = in_window(offset, TIC_REG_ACTIVE_OFFSET(0));
 
-  // Wait states
-  const bool bank_write = shadow || offset == TIC_REG_CMD ||
-                          offset == TIC_REG_MODE_REQ;
-  if (in.pwrite && bank_write && sequencer.writes_held()) return access;
+  if (in.pwrite) {
+    // Wait states
+    const bool bank_write = shadow || offset == TIC_REG_CMD ||
+                            offset == TIC_REG_MODE_REQ;
+    if (bank_write && sequencer.writes_held()) return access;
 
-  // A SHADOW write with one of the field's two bytes strobed merges the
-  // current value, which it reads through the bank's only read port
-  const bool merge_read = shadow && ((in.pstrb ^ (in.pstrb >> 1)) & 1u);
-  access.port_wait = in.pwrite ? merge_read : (shadow || active);
-  if (access.port_wait && port_busy) return access;
+    // A SHADOW write with one of the field's two bytes strobed merges the
+    // current value, which it reads through the bank's only read port
+    access.port_wait = shadow && ((in.pstrb ^ (in.pstrb >> 1)) & 1u);
+    bool port_busy = port.busy;
+    if (access.port_wait && port.bounded) {
+      access.port_question = true;
+      if (port.choice >= 0) port_busy = port.choice != 0;
+    }
+    if (access.port_wait && port_busy) return access;
 
-  access.ready = true;
-  access.write = in.pwrite;
-  if (!in.pwrite) {
-    bool mapped = false;
-    const uint32_t value = read(offset, sequencer, bank, calibration, mapped);
-    access.error = !mapped;
-    access.rdata = mapped ? value : 0;
+    access.ready = true;
+    access.write = true;
+    write(offset, in.pwdata, strobe_mask(in.pstrb), sequencer, bank, access);
     return access;
   }
 
-  write(offset, in.pwdata, strobe_mask(in.pstrb), sequencer, bank, access);
+  // A read completes in the cycle after the one that took its data. If that
+  // cycle's port state was bounded, the design's choice decides.
+  if (read_pending_) {
+    bool taken = read_taken_;
+    if (read_bounded_) {
+      access.port_question = true;
+      if (port.choice >= 0) taken = port.choice == 0;
+    }
+    if (taken) {
+      access.ready = true;
+      access.error = read_error_;
+      access.rdata = read_value_;
+      access.rdata_predicted = read_predicted_;
+      return access;
+    }
+  }
+
+  // Otherwise it takes its data in this cycle unless a coefficient read
+  // finds the port busy
+  access.port_wait = shadow || active;
+  access.read_pending = true;
+  access.read_taken = !(access.port_wait && port.busy);
+  access.read_bounded = access.port_wait && port.bounded;
+  bool mapped = false;
+  const uint32_t value = read(offset, sequencer, bank, calibration, mapped,
+                              access.read_predicted);
+  access.read_error = !mapped;
+  access.read_value = mapped ? value : 0;
   return access;
 }
 
 void RegisterFile::clock(const Access& access, const Sequencer::Events& events,
                          const CalibrationStatus& calibration) {
   irq_ = (irq_status_ & irq_enable_) != 0;
+
+  read_pending_ = access.read_pending;
+  read_taken_ = access.read_taken;
+  read_bounded_ = access.read_bounded;
+  read_value_ = access.read_value;
+  read_error_ = access.read_error;
+  read_predicted_ = access.read_predicted;
 
   uint32_t clear = 0;
   if (access.ready && !access.error) {

@@ -23,26 +23,45 @@ struct CalibrationStatus {
 
 class RegisterFile {
  public:
+  // The bank's read port as a transfer sees it
+  struct Port {
+    bool busy = false;     // in this cycle, as the model's walk has it
+    bool bounded = false;  // the design may show this cycle either way
+    int choice = -1;       // the design's state in the bounded cycle that the
+                           // outputs of this cycle depend on, -1 if not given
+  };
+
   // An APB access phase as decoded in the current cycle
   struct Access {
     bool ready = false;  // completes in this cycle
     bool error = false;
     bool write = false;
     uint32_t rdata = 0;
-    Sequencer::Request request;  // only for a write that completes cleanly
-    int config_index = -1;       // configuration register written, if any
+    bool rdata_predicted = true;  // false for data the model leaves open
+    Sequencer::Request request;   // only for a write that completes cleanly
+    int config_index = -1;        // configuration register written, if any
     uint32_t config_value = 0;
     bool irq_enable_write = false;
     uint32_t irq_enable = 0;
     uint32_t irq_clear = 0;
     bool port_wait = false;  // held only while the bank's read port is busy
+    bool port_question = false;  // outputs depend on a bounded port state
+
+    // A read that does not complete in this cycle, and the data it takes
+    // here unless the port holds it
+    bool read_pending = false;
+    bool read_taken = false;
+    bool read_bounded = false;
+    uint32_t read_value = 0;
+    bool read_error = false;
+    bool read_predicted = true;
   };
 
   void reset();
 
   Access decode(const PortIn& in, const Sequencer& sequencer,
                 const CoefBank& bank, const CalibrationStatus& calibration,
-                bool port_busy) const;
+                const Port& port) const;
 
   // One clock edge with the access decoded for this cycle
   void clock(const Access& access, const Sequencer::Events& events,
@@ -65,10 +84,20 @@ class RegisterFile {
   uint32_t irq_enable_ = 0;
   bool irq_ = false;
 
+  // PRDATA register: the read in progress and the data it took in the
+  // cycle before, if the port let it
+  bool read_pending_ = false;
+  bool read_taken_ = false;
+  bool read_bounded_ = false;
+  uint32_t read_value_ = 0;
+  bool read_error_ = false;
+  bool read_predicted_ = true;
+
   static int config_index(uint32_t offset);
   uint32_t read(uint32_t offset, const Sequencer& sequencer,
                 const CoefBank& bank, const CalibrationStatus& calibration,
-                bool& mapped) const;
+                bool& mapped, bool& predicted) const;
+  uint32_t statistic(uint32_t offset, bool& predicted) const;
   void write(uint32_t offset, uint32_t wdata, uint32_t byte_mask,
              const Sequencer& sequencer, const CoefBank& bank,
              Access& access) const;

@@ -162,6 +162,8 @@ void Env::step() {
   sample(now.seen);
   follow_walk(now);
   now.compared = comparing_;
+  now.snapshot_in_flight = model.snapshot_in_flight();
+  now.snapshot_age = model.snapshot_age();
   if (history_.size() == kHistory) history_.pop_front();
   history_.push_back(now);
   if (comparing_) {
@@ -247,13 +249,24 @@ void Env::compare(const Cycle& now) {
   }
 }
 
+// A read completing in the last cycle of the history took its data in the
+// cycle before
+const Cycle* Env::read_taken() const {
+  return history_.size() < 2 ? nullptr : &past(1);
+}
+
 // SNAP_VALID and SNAP_CRC while the walk may still run, checked by
-// check_walk_results() instead
+// check_walk_results() instead, and the registers the model leaves open
 ApbRelax Env::relax(const Cycle& now) const {
   ApbRelax loose;
-  if (!model.snapshot_in_flight()) return loose;
+  if (!model.prdata_predicted()) {
+    loose.prdata = true;
+    return loose;
+  }
+  const Cycle* taken = read_taken();
+  if (taken == nullptr || !taken->snapshot_in_flight) return loose;
   const uint32_t addr = now.in.paddr & 0xFFCu;
-  if (addr == TIC_REG_STATUS && model.snapshot_age() != 0) {
+  if (addr == TIC_REG_STATUS && taken->snapshot_age != 0) {
     loose.prdata_mask = ~TIC_STATUS_SNAP_VALID;
   } else if (addr == TIC_REG_SNAP_CRC) {
     loose.prdata = true;
@@ -276,19 +289,22 @@ void Env::follow_walk(Cycle& now) {
     walk_.last = kWalkLatest;
     walk_.crc = tic::bank_crc(active);
   }
-  if (!model.port_bounded() || !model.port_access()) return;
+  if (!model.port_access()) return;
 
-  // The model takes the port state the design shows, once it fits one walk
+  // The model takes the port state the design shows, once it fits one walk.
+  // A read shows the state of the cycle in which it took its data.
   const bool busy = !now.seen.pready;
-  if (age != 0 && comparing_) {
+  const int port_age = model.port_age();
+  if (port_age != 0 && comparing_) {
     const std::string what = std::string("a transfer on the bank's read port ") +
-                             (busy ? "held" : "completed") + " in cycle a+" + std::to_string(age);
+                             (busy ? "held" : "let through") + " in cycle a+" +
+                             std::to_string(port_age);
     if (busy) {
-      narrow_walk(now, age - (kWalkCycles - 1), age, what);
-    } else if (age < kWalkLatest) {
-      narrow_walk(now, age + 1, kWalkLatest, what);
+      narrow_walk(now, port_age - (kWalkCycles - 1), port_age, what);
+    } else if (port_age < kWalkLatest) {
+      narrow_walk(now, port_age + 1, kWalkLatest, what);
     } else {
-      narrow_walk(now, kWalkEarliest, age - kWalkCycles, what);
+      narrow_walk(now, kWalkEarliest, port_age - kWalkCycles, what);
     }
   }
   model.follow_port(busy);
@@ -305,8 +321,9 @@ void Env::narrow_walk(const Cycle& now, int earliest, int latest, const std::str
 }
 
 void Env::check_walk_results(const Cycle& now) {
-  if (!model.snapshot_in_flight()) return;
-  const int age = model.snapshot_age();
+  const Cycle* taken = read_taken();
+  if (taken == nullptr || !taken->snapshot_in_flight) return;
+  const int age = taken->snapshot_age;
   const uint32_t addr = now.in.paddr & 0xFFCu;
   const uint32_t data = now.seen.prdata;
 

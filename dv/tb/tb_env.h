@@ -45,6 +45,8 @@ struct Cycle {
   tic::PortOut seen;
   tic::PortOut expected;
   bool compared = false;
+  bool snapshot_in_flight = false;  // the model's snapshot state in this cycle
+  int snapshot_age = 0;
 };
 
 // Read data that the specification bounds instead of fixing
@@ -109,6 +111,7 @@ class Env {
   void sample(tic::PortOut& seen) const;
   void compare(const Cycle& cycle);
   ApbRelax relax(const Cycle& cycle) const;
+  const Cycle* read_taken() const;
   void follow_walk(Cycle& cycle);
   void narrow_walk(const Cycle& cycle, int earliest, int latest, const std::string& what);
   void check_walk_results(const Cycle& cycle);

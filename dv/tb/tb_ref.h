@@ -51,6 +51,7 @@ struct Register {
 const std::vector<Register>& control_registers();
 const Register* find_register(uint32_t addr);
 bool coef_register(uint32_t addr, bool* active, tic::CoefKind* kind, int* lane);
+bool stat_register(uint32_t addr);
 bool mapped(uint32_t addr);
 uint32_t coef_addr(bool active, tic::CoefKind kind, int lane);
 

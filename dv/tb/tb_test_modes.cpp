@@ -25,12 +25,12 @@ void traffic(Tracker& tracker, uint64_t cycles) {
   }
 }
 
-uint32_t status_at(Bench& bench, uint64_t done) {
-  // A read that completes exactly in cycle done
-  bench.apb.start_at = done - 1;
+uint32_t status_at(Bench& bench, uint64_t cycle) {
+  // A read that takes its data exactly in this cycle and completes in the next
+  bench.apb.start_at = cycle - 1;
   const ApbResult result = bench.apb.read(TIC_REG_STATUS);
-  if (result.error || result.done != done) {
-    fail("STATUS read meant for cycle " + std::to_string(done) + " completed in cycle " +
+  if (result.error || result.done != cycle + 1) {
+    fail("STATUS read meant for cycle " + std::to_string(cycle) + " completed in cycle " +
          std::to_string(result.done));
   }
   return result.data;
@@ -162,9 +162,9 @@ void test_soft_reset(Bench& bench) {
     const ApbResult soft = tracker.soft_reset();
     const ApbResult after = apb.read(TIC_REG_STATUS);
     apb.gap_max = 3;
-    if (after.setup != soft.done + 1 || after.done != soft.done + 2 || after.error) {
+    if (after.setup != soft.done + 1 || after.done != soft.done + 3 || after.error) {
       fail("STATUS read behind a soft reset completed in cycle " + std::to_string(after.done) +
-           ", expected " + std::to_string(soft.done + 2));
+           ", expected " + std::to_string(soft.done + 3));
     }
     expect_bits(after.data, TIC_STATUS_SNAP_LOCK | TIC_STATUS_SNAP_VALID, false,
                 "SNAP_LOCK and SNAP_VALID after a soft reset");
@@ -226,7 +226,7 @@ void test_snapshot_restore(Bench& bench) {
     const ApbResult snapshot = host.command(TIC_CMD_SNAPSHOT);
     const ApbResult lock = apb.read(TIC_REG_STATUS);
     apb.gap_max = 3;
-    if (lock.done != snapshot.done + 2) fail("STATUS read behind SNAPSHOT was held");
+    if (lock.done != snapshot.done + 3) fail("STATUS read behind SNAPSHOT was held");
     expect_bits(lock.data, TIC_STATUS_SNAP_LOCK, true, "SNAP_LOCK in cycle a+2");
     if (mode == TIC_MODE_FOREGROUND) {
       host.refused_write(TIC_REG_CMD, TIC_CMD_COMMIT);
@@ -270,17 +270,22 @@ void test_snapshot_restore(Bench& bench) {
     tracker.load(host.random_set());
     const ApbResult restore = tracker.restore(true);
     const uint64_t a = restore.done;
-    if (round % 2 == 0) {
+    // STATUS reads are three cycles apart, so the edges are split over two rounds
+    if (round % 4 == 0) {
       expect_bits(status_at(bench, a + 2), TIC_STATUS_RESTORE_BUSY, true, "RESTORE_BUSY at a+2");
       expect_bits(status_at(bench, a + 49), TIC_STATUS_RESTORE_BUSY, true, "RESTORE_BUSY at a+49");
-      const uint32_t window = status_at(bench, a + 51);
-      expect_bits(window, TIC_STATUS_RESTORE_BUSY, false, "RESTORE_BUSY at a+51");
-      expect_bits(window, TIC_STATUS_COMMIT_BUSY, true, "COMMIT_BUSY at a+51");
+      const uint32_t window = status_at(bench, a + 52);
+      expect_bits(window, TIC_STATUS_RESTORE_BUSY, false, "RESTORE_BUSY at a+52");
+      expect_bits(window, TIC_STATUS_COMMIT_BUSY, true, "COMMIT_BUSY at a+52");
+    } else if (round % 4 == 2) {
+      const uint32_t window = status_at(bench, a + 50);
+      expect_bits(window, TIC_STATUS_RESTORE_BUSY, false, "RESTORE_BUSY at a+50");
+      expect_bits(window, TIC_STATUS_COMMIT_BUSY, true, "COMMIT_BUSY at a+50");
       expect_bits(status_at(bench, a + 53), TIC_STATUS_COMMIT_BUSY, false, "COMMIT_BUSY at a+53");
     } else {
       bench.apb.start_at = a + env.uniform(1, 30);
       const ApbResult held = apb.read(coef_addr(env.chance(0.5), tic::kGain, 5));
-      if (held.done < a + 49) {
+      if (held.done < a + 50) {
         fail("coefficient read completed in cycle " + std::to_string(held.done) +
              " during the restore check of a RESTORE in cycle " + std::to_string(a));
       }

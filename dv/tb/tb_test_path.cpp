@@ -240,16 +240,21 @@ void test_commit_atomic(Bench& bench) {
         what = "MODE_REQ write";
         break;
       default: {
-        // Reads are not held: new offsets from a+2, new skews from a+5
+        // Reads are not held and take their data one cycle before they complete: new offsets
+        // from a+2, new skews from a+5. Two reads are three cycles apart, so the old skew in
+        // a+4 gets a round of its own.
         const int lane = static_cast<int>(env.uniform(0, tic::kLanes - 1));
-        host.expect_read(coef_addr(true, tic::kOffset, lane),
-                         static_cast<uint32_t>(next.offset[lane]), "ACTIVE_OFFSET in cycle a+2");
         const bool late = variant == 4;
+        if (late) {
+          host.expect_read(coef_addr(true, tic::kOffset, lane),
+                           static_cast<uint32_t>(next.offset[lane]), "ACTIVE_OFFSET in cycle a+2");
+          if (env.last().number != a + 3) fail("readback timing of the commit window went wrong");
+        }
         bench.apb.start_at = late ? a + 4 : a + 3;
         host.expect_read(coef_addr(true, tic::kSkew, lane),
                          static_cast<uint32_t>(late ? next.skew[lane] : old_set.skew[lane]),
                          late ? "ACTIVE_SKEW in cycle a+5" : "ACTIVE_SKEW in cycle a+4");
-        if (env.last().number != (late ? a + 5 : a + 4)) {
+        if (env.last().number != (late ? a + 6 : a + 5)) {
           fail("readback timing of the commit window went wrong");
         }
         break;
@@ -401,7 +406,7 @@ void test_rst_mid_traffic(Bench& bench) {
                 : apb.read(reg.addr);
       if (result.restarts > 0 || result.waited_reset) {
         straddled = true;
-        if (result.setup != rise || result.done != rise + 1) {
+        if (result.setup != rise || result.done != rise + (write ? 1 : 2)) {
           fail("transfer restarted after reset set up in cycle " + std::to_string(result.setup) +
                " and completed in cycle " + std::to_string(result.done) +
                ", expected setup in the first cycle after reset " + std::to_string(rise));

@@ -91,20 +91,31 @@ void test_reg_reset_access(Bench& bench) {
   }
   host.write(TIC_REG_MODE_REQ, TIC_MODE_FREEZE);
 
-  // Unmapped addresses fail both ways
+  // Unmapped addresses fail both ways, and the statistics window is read-only. Its data
+  // is not checked here.
   std::vector<uint32_t> before = read_all(host);
   int unmapped = 0;
+  int statistics = 0;
   for (uint32_t addr = 0; addr < 0x1000u; addr += 4) {
+    const uint32_t byte = static_cast<uint32_t>(env.uniform(0, 3));
+    if (stat_register(addr)) {
+      ++statistics;
+      host.read(addr | byte);
+      host.refused_write(addr | byte, static_cast<uint32_t>(env.uniform(0, 0xFFFFFFFFu)),
+                         static_cast<uint32_t>(env.uniform(0, 15)));
+      continue;
+    }
     if (mapped(addr)) continue;
     ++unmapped;
-    const uint32_t byte = static_cast<uint32_t>(env.uniform(0, 3));
     host.refused_read(addr | byte);
     host.refused_write(addr | byte, static_cast<uint32_t>(env.uniform(0, 0xFFFFFFFFu)),
                        static_cast<uint32_t>(env.uniform(0, 15)));
   }
-  if (unmapped != 1024 - 29 - 96)
-    fail("register map walk counted " + std::to_string(unmapped) + " unmapped words");
-  expect_unchanged(host, before, "an access to an unmapped address");
+  if (statistics != 64 + 16 + 6 || unmapped != 1024 - 29 - 96 - statistics) {
+    fail("register map walk counted " + std::to_string(statistics) + " statistics and " +
+         std::to_string(unmapped) + " unmapped words");
+  }
+  expect_unchanged(host, before, "an access to an unmapped address or the statistics window");
 
   // CMD is write-only and reads 0
   host.command(TIC_CMD_RELEASE);
@@ -443,7 +454,10 @@ void test_reg_pslverr(Bench& bench) {
   refused("write to ACTIVE_GAIN[3]", coef_addr(true, tic::kGain, 3), 5, 0xF);
   refused("write to an unmapped address", 0x03Cu, 1, 0xF);
   refused("write to an unmapped address", 0x2C0u, 1, 0xF);
+  refused("write to STAT_COUNT", TIC_REG_STAT_COUNT, 0xFFFFFFFFu, 0xF);
+  refused("write to an unmapped address in the statistics window", 0x558u, 1, 0xF);
   host.refused_read(0x07Cu);
+  host.refused_read(0x5FCu);
   host.refused_read(0xFFCu);
   tracker.check_bank("bank after the refused accesses");
 }
@@ -509,6 +523,9 @@ void test_random_apb(Bench& bench) {
     } else if (pick < 0.87) {
       addr = TIC_REG_MODE_REQ;
       data = static_cast<uint32_t>(env.uniform(0, 3)) | (env.chance(0.1) ? 0xFFFFFFF0u : 0u);
+    } else if (pick < 0.92) {
+      const uint64_t words = (TIC_REG_STAT_LAST - TIC_REG_STAT_FIRST) / 4;
+      addr = TIC_REG_STAT_FIRST + 4u * static_cast<uint32_t>(env.uniform(0, words));
     } else {
       do {
         addr = static_cast<uint32_t>(env.uniform(0, 0xFFF));

@@ -20,10 +20,11 @@ const char* mode_name(unsigned mode) {
   return names[mode & 3u];
 }
 
+// A STATUS read shows the register as it was in the cycle before it completes
 void wait_snap_valid(Env& env, Host& host, uint64_t snapshot_done) {
   for (;;) {
     if (host.status() & TIC_STATUS_SNAP_VALID) return;
-    if (env.last().number >= snapshot_done + 52) {
+    if (env.last().number - 1 >= snapshot_done + 52) {
       fail("cycle " + std::to_string(env.last().number) +
            ": SNAP_VALID still low after a SNAPSHOT in cycle " + std::to_string(snapshot_done));
     }
