@@ -33,9 +33,14 @@ SLANG_LINT := slang -q -f lint/slang.f --top tic_top
 
 lint: lint-synth lint-sim
 
+# The synthesis build takes the lane RAM from the platform's fake RAM macro,
+# so its model joins as a library file
+RAM_MACRO_MODEL = $(FLOW_HOME)/platforms/asap7/verilog/fakeram_32x46.v
+
 lint-synth:
-	$(VERILATOR_LINT) -DSYNTHESIS -f $(RTL_F)
-	$(SLANG_LINT) -DSYNTHESIS -f $(RTL_F)
+	@test -f "$(RAM_MACRO_MODEL)" || { echo "lint: RAM macro model $(RAM_MACRO_MODEL) not found"; exit 1; }
+	$(VERILATOR_LINT) -DSYNTHESIS -DTIC_ASAP7_MACROS -f $(RTL_F) -v $(RAM_MACRO_MODEL)
+	$(SLANG_LINT) -DSYNTHESIS -DTIC_ASAP7_MACROS -f $(RTL_F) -v $(RAM_MACRO_MODEL)
 	@echo "lint: synthesis build clean"
 
 lint-sim:

@@ -59,7 +59,10 @@ An input word c is *good* when all of the following hold:
 
 After ``rst_n`` and after a soft reset ``rx_window`` counts as low in the
 cycle before, so the receive hold-off also runs at start-up. A hold-off of
-zero blocks nothing. The correction of word n reaches into words n-1 and n+1
+zero blocks nothing. Each hold-off takes its HOLDOFF field in cycle r or a,
+so a later write does not change a hold-off that is running. A soft reset
+does not end an AGC hold-off, and a strobe in a cycle in which ``rst_n`` is
+low is ignored. The correction of word n reaches into words n-1 and n+1
 through the differentiator, so word n is *qualified* when words n-1, n and
 n+1 are all good.
 
@@ -92,11 +95,16 @@ An accumulation starts in cycle r, with c0 = r + 2, when
 * the loop's commit takes effect in cycle r (it acts as a COMMIT that
   completes in cycle r, so input words from r+1 use the new set);
 * the mode in force becomes TRACK at the end of cycle r;
-* a soft reset acts at the end of cycle r while TRACK is in force.
+* a soft reset acts at the end of cycle r while TRACK is in force, both in
+  cycle r and after it.
 
 Word r+1 may be the guard word of the first window, and word r+2 is the first
 word whose differentiator reads only words corrected with the current set.
-An accumulation in progress when TRACK is left is discarded.
+An accumulation in progress when TRACK is left is discarded. If the mode in
+force leaves TRACK at the end of cycle m, m is the last word of the
+accumulation: there are no candidates after m, the windows at candidates up
+to m and the lane sums and blocks of words up to m are still accumulated,
+and the statistics then hold until the next start.
 
 Statistics
 ----------
@@ -106,7 +114,8 @@ Level saturation
 
 The window samples are the tap values saturated at the level
 ``L = min(2 * QUAL_LEVEL, 4095)`` (QUAL_LEVEL is in input LSB, the tap in
-half LSB):
+half LSB). QUAL_LEVEL is taken when the accumulation starts, like
+LOG_WINDOWS, and the samples are
 
 .. code-block:: text
 

@@ -67,6 +67,47 @@ package tic_pkg;
   localparam int unsigned ConcBlockWidth = ConcBlocksLog + 1;  // J
   localparam int unsigned ConcSumWidth = 23;  // BS, signed
   localparam int unsigned ConcSquareWidth = 36;  // BQ, unsigned
+  localparam int unsigned WindowCountWidth = LogWindowsMax + 1;
+
+  // Word flags. The input-side flags of word n are registered, so the four
+  // good flags of words n-1 to n+2 are all known in cycle n+3. The tap of
+  // word n is registered once more, and the statistics see it in cycle n+7.
+  localparam int unsigned DecisionDelay = 3;
+  localparam int unsigned SumStage = Latency + 1;
+  localparam int unsigned HoldoffWidth = 16;
+
+  // Capture schedule: x^23 + x^18 + 1, five steps per candidate, next
+  // candidate 32 + s[4:0] words later
+  localparam int unsigned LfsrWidth = 23;
+  localparam logic [LfsrWidth-1:0] LfsrSeed = 23'h5A_5A5A;
+  localparam int unsigned LfsrTapHigh = 22;
+  localparam int unsigned LfsrTapLow = 17;
+  localparam int unsigned LfsrStepsPerCandidate = 5;
+  localparam int unsigned WindowGapBits = 5;
+  localparam int unsigned FirstCandidateDelay = 2;  // c0 = r + 2
+
+  // Level saturation
+  localparam int unsigned QualLevelWidth = 12;
+
+  // Concentration detector
+  localparam int unsigned ConcDiffWidth = TapWidth + 1;  // d = s0 - s1
+  localparam int unsigned ConcBlockSumWidth = 20;
+  localparam int unsigned ConcAverageShift = 7;
+  localparam int unsigned ConcAverageWidth = 13;
+  localparam int unsigned ConcMagnitudeWidth = ConcAverageWidth - 1;
+  localparam int unsigned ConcBlockWordsLog = 6;
+
+  // Shared multiplier. The operands are one bit wider than the tap, so the
+  // loop engine can feed unsigned 13-bit limbs as well as signed ones.
+  localparam int unsigned MulWidth = TapWidth + 1;
+  localparam int unsigned ProductWidth = 2 * MulWidth;
+  localparam int unsigned WindowProducts = 2 * NumLanes;
+
+  // One lane RAM word
+  typedef struct packed {
+    logic [PairSumWidth-1:0]  pair;   // R[l], signed
+    logic [PowerSumWidth-1:0] power;  // P[l], unsigned
+  } lane_stat_t;
 
   // Modes
   typedef enum logic [1:0] {

@@ -5,6 +5,10 @@ rtl/tic_bank_if.sv
 rtl/tic_coef_if.sv
 rtl/tic_tap_if.sv
 rtl/tic_stat_rd_if.sv
+rtl/tic_cal_ctrl_if.sv
+rtl/tic_word_if.sv
+rtl/tic_window_if.sv
+rtl/tic_stat_loop_if.sv
 rtl/tic_input.sv
 rtl/tic_lane.sv
 rtl/tic_skew_diff.sv
@@ -14,4 +18,9 @@ rtl/tic_coef_bank.sv
 rtl/tic_crc.sv
 rtl/tic_regs.sv
 rtl/tic_seq.sv
+rtl/tic_ram_sp.sv
+rtl/tic_qualifier.sv
+rtl/tic_capture.sv
+rtl/tic_lane_sums.sv
+rtl/tic_stats.sv
 rtl/tic_top.sv

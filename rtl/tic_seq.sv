@@ -13,7 +13,8 @@ module tic_seq
     input logic clk,
     input logic rst_n,
     tic_host_if.seq host,
-    tic_bank_if.ctrl bank
+    tic_bank_if.ctrl bank,
+    tic_cal_ctrl_if.seq cal_ctrl
 );
 
   typedef enum logic [2:0] {
@@ -58,6 +59,7 @@ module tic_seq
   logic mode_blocked;
   logic mode_change;
   logic foreground_edge;
+  logic track_next;
 
   // Calibration loop side of the bank. The loop requests a commit once its
   // shadow set is written, and the request takes effect in the cycle it is
@@ -65,6 +67,7 @@ module tic_seq
   // for a host COMMIT. loop_mode_hold covers the update's compute and commit
   // steps. The loop reads the bank only when no CRC walk needs the port.
   logic loop_commit_req;
+  logic loop_commit_take;
   logic loop_commit_granted;
   logic loop_commit_fire;
   logic loop_mode_hold;
@@ -192,12 +195,12 @@ module tic_seq
   end
 
   // Loop commit grant, refused while any commit or check is in flight
+  assign loop_commit_take = loop_commit_req && !loop_commit_granted && mode == ModeTrack &&
+      !mode_change && !lock_now && !bank.busy && !restore_busy && !cmd_soft_reset;
+
   always_ff @(posedge clk) begin
     if (!rst_n) loop_commit_granted <= 1'b0;
-    else begin
-      loop_commit_granted <= loop_commit_req && !loop_commit_granted && mode == ModeTrack &&
-          !mode_change && !lock_now && !bank.busy && !restore_busy && !cmd_soft_reset;
-    end
+    else loop_commit_granted <= loop_commit_take;
   end
 
   // A soft reset discards an update whose commit was granted in the same
@@ -246,6 +249,16 @@ module tic_seq
   assign host.snap_crc = snap_crc;
   assign host.restore_error = restore_check && !restore_match;
   assign host.soft_reset = cmd_soft_reset;
+
+  // Calibration side. An accumulation starts when TRACK comes into force,
+  // when a soft reset acts with TRACK in force after it, and in the cycle
+  // the loop's commit takes effect.
+  assign track_next = mode_change ? host.mode_req == ModeTrack : mode == ModeTrack;
+
+  assign cal_ctrl.track = mode == ModeTrack;
+  assign cal_ctrl.soft_reset = cmd_soft_reset;
+  assign cal_ctrl.acc_start = track_next &&
+      (mode != ModeTrack || cmd_soft_reset || loop_commit_take);
 
   logic unused_loop;
   assign unused_loop = loop_commit_fire;

@@ -2,8 +2,9 @@
 //
 // Sixteen lanes of 12-bit samples enter every clock and leave corrected by
 // offset, gain and skew after a fixed latency. The register block and the
-// mode sequencer own the coefficient bank; the calibration side that learns
-// the coefficients from the statistics tap joins here as it is built.
+// mode sequencer own the coefficient bank. The calibration side gathers its
+// statistics from the tap, and the loop engine that will learn from them
+// joins here as it is built.
 
 module tic_top
   import tic_pkg::*;
@@ -43,9 +44,21 @@ module tic_top
   tic_coef_if coef ();
   tic_tap_if tap ();
   tic_stat_rd_if stat_rd ();
+  tic_cal_ctrl_if cal_ctrl ();
+  tic_word_if word ();
+  tic_window_if window ();
+  tic_stat_loop_if stat_loop ();
 
   cal_cfg_t cal_cfg;
   cal_status_t cal_status;
+
+  logic [NumLanes-1:0][LaneSumWidth-1:0] lane_sum;
+  logic [CountWidth-1:0] word_count;
+  logic [ClipCountWidth-1:0] clip_count;
+  logic [ConcBlockWidth-1:0] conc_blocks;
+  logic [ConcSumWidth-1:0] conc_sum;
+  logic [ConcSquareWidth-1:0] conc_square;
+  logic [WindowCountWidth-1:0] window_count;
 
   // APB pins
   assign apb.paddr = paddr;
@@ -91,19 +104,83 @@ module tic_top
   );
 
   tic_seq u_seq (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .host (host),
-      .bank (bank)
+      .host(host),
+      .bank(bank),
+      .cal_ctrl(cal_ctrl)
   );
 
-  // The calibration side is not built yet, so its status reads the reset
-  // values of the specification and its inputs are unused.
-  assign cal_status = '0;
-  assign stat_rd.ack = stat_rd.req;
-  assign stat_rd.rdata = '0;
+  // Calibration side
+  tic_qualifier u_qualifier (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_valid(adc_valid),
+      .rx_window(rx_window),
+      .agc_step(agc_step),
+      .rx_holdoff(cal_cfg.rx_holdoff),
+      .agc_holdoff(cal_cfg.agc_holdoff),
+      .ctrl(cal_ctrl),
+      .tap(tap),
+      .word(word),
+      .conc_blocks(conc_blocks),
+      .conc_sum(conc_sum),
+      .conc_square(conc_square)
+  );
+
+  tic_capture u_capture (
+      .clk(clk),
+      .rst_n(rst_n),
+      .log_windows(cal_cfg.log_windows),
+      .qual_level(cal_cfg.qual_level),
+      .ctrl(cal_ctrl),
+      .word(word),
+      .window(window),
+      .clip_count(clip_count)
+  );
+
+  tic_lane_sums u_lane_sums (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl(cal_ctrl),
+      .word(word),
+      .lane_sum(lane_sum),
+      .word_count(word_count)
+  );
+
+  tic_stats u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl(cal_ctrl),
+      .window(window),
+      .lane_sum(lane_sum),
+      .word_count(word_count),
+      .clip_count(clip_count),
+      .conc_blocks(conc_blocks),
+      .conc_sum(conc_sum),
+      .conc_square(conc_square),
+      .stat_rd(stat_rd),
+      .loop(stat_loop),
+      .window_count(window_count)
+  );
+
+  // The loop engine is not built yet, so it never borrows the lane RAM or
+  // the multiplier, and the loop fields of the status read zero.
+  assign stat_loop.ram_req = 1'b0;
+  assign stat_loop.ram_we = 1'b0;
+  assign stat_loop.ram_lane = '0;
+  assign stat_loop.ram_wdata = '0;
+  assign stat_loop.mul_valid = 1'b0;
+  assign stat_loop.mul_a = '0;
+  assign stat_loop.mul_b = '0;
+
+  always_comb begin
+    cal_status = '0;
+    cal_status.window_count = 32'(window_count);
+  end
 
   logic unused_cal;
-  assign unused_cal = ^{cal_cfg, rx_window, agc_step, tap.valid, tap.clip, tap.sample, stat_rd.index};
+  assign unused_cal = ^{cal_cfg, tap.valid, stat_loop.done, stat_loop.ram_gnt,
+                        stat_loop.ram_rdata, stat_loop.mul_product};
 
 endmodule

@@ -21,6 +21,12 @@ export ADDER_MAP_FILE :=
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE :=
 
+# The lane RAM is two fake RAM macros, which tic_ram_sp instantiates when
+# TIC_ASAP7_MACROS is defined
+export VERILOG_DEFINES = -D TIC_ASAP7_MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_32x46.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_32x46.lib
+
 # Setup at WC, hold at BC
 export CORNER = WC
 export CORNERS = WC BC

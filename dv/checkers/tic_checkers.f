@@ -4,3 +4,8 @@ dv/checkers/tic_apb_checker.sv
 dv/checkers/tic_seq_checker.sv
 dv/checkers/tic_datapath_bind.sv
 dv/checkers/tic_host_bind.sv
+dv/checkers/tic_qualifier_checker.sv
+dv/checkers/tic_capture_checker.sv
+dv/checkers/tic_lane_sums_checker.sv
+dv/checkers/tic_stats_checker.sv
+dv/checkers/tic_cal_bind.sv

@@ -1,0 +1,77 @@
+// Checkers of the calibration side
+
+bind tic_qualifier tic_qualifier_checker u_qualifier_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .adc_valid(adc_valid),
+    .rx_window(rx_window),
+    .agc_step(agc_step),
+    .rx_holdoff(rx_holdoff),
+    .agc_holdoff(agc_holdoff),
+    .soft_reset(ctrl.soft_reset),
+    .restart(restart),
+    .good(good),
+    .qualified(word.qualified),
+    .window_ok(word.window_ok),
+    .tap_valid(tap.valid),
+    .average_valid(average_valid),
+    .square_busy(square_busy),
+    .conc_blocks(conc_blocks)
+);
+
+bind tic_capture tic_capture_checker u_capture_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .track(ctrl.track),
+    .soft_reset(ctrl.soft_reset),
+    .acc_start(ctrl.acc_start),
+    .lfsr(lfsr),
+    .word_open(word_open),
+    .candidate(candidate),
+    .kept(kept),
+    .kept_total(kept_total),
+    .last_index(last_index),
+    .level(level),
+    .window_start(window.start),
+    .window_first(window.first),
+    .window_last(window.last),
+    .window_sample(window.sample)
+);
+
+bind tic_lane_sums tic_lane_sums_checker u_lane_sums_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lane_sum(lane_sum),
+    .word_count(word_count)
+);
+
+bind tic_stats tic_stats_checker u_stats_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .restart(restart),
+    .track(ctrl.track),
+    .window_start(window.start),
+    .mul_busy(mul_busy),
+    .mul_active(mul_active),
+    .ram_start(ram_start),
+    .ram_busy(ram_busy),
+    .ram_active(ram_active),
+    .slot_first(slot_first),
+    .engine_read(engine_read),
+    .engine_write(engine_write),
+    .engine_port(engine_port),
+    .loop_port(loop_port),
+    .host_port(host_port),
+    .loop_mul(loop_mul),
+    .window_done(window_done),
+    .window_count(window_count),
+    .ram_ce(ram_ce),
+    .ram_we(ram_we),
+    .done(loop.done),
+    .loop_ram_req(loop.ram_req),
+    .loop_mul_valid(loop.mul_valid),
+    .stat_req(stat_rd.req),
+    .stat_index(stat_rd.index),
+    .stat_ack(stat_rd.ack),
+    .host_issued(host_issued)
+);

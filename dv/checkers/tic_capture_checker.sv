@@ -1,0 +1,132 @@
+// Capture schedule, accumulation control and the window hand-over
+
+module tic_capture_checker
+  import tic_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic track,
+    input logic soft_reset,
+    input logic acc_start,
+    input logic [LfsrWidth-1:0] lfsr,
+    input logic word_open,
+    input logic candidate,
+    input logic kept,
+    input logic [WindowCountWidth-1:0] kept_total,
+    input logic [WindowCountWidth-1:0] last_index,
+    input logic [TapWidth-1:0] level,
+    input logic window_start,
+    input logic window_first,
+    input logic window_last,
+    input logic [WindowSamples-1:0][TapWidth-1:0] window_sample
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  localparam int unsigned CycleWidth = 64;
+  localparam int unsigned GapMax = WindowSpacingMin + (1 << WindowGapBits) - 1;
+  localparam int unsigned KeptToStart = SumStage + 1 - DecisionDelay;
+
+  logic restart;
+  logic [CycleWidth-1:0] now;
+  logic [CycleWidth-1:0] last_candidate;
+  logic candidate_seen;
+  logic [CycleWidth-1:0] since_candidate;
+  logic lanes_within_level;
+  logic guard_within_level;
+
+  assign restart = acc_start || soft_reset;
+  assign since_candidate = now - last_candidate;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+      last_candidate <= '0;
+      candidate_seen <= 1'b0;
+    end else begin
+      now <= now + 1'b1;
+      if (restart) candidate_seen <= 1'b0;
+      else if (candidate) candidate_seen <= 1'b1;
+      if (candidate) last_candidate <= now;
+    end
+  end
+
+  // Sequencer events
+  start_enters_track :
+  assert property (acc_start |=> track)
+  else $error("accumulation started without TRACK in force after it");
+
+  // Schedule
+  lfsr_not_stuck :
+  assert property (lfsr != '0)
+  else $error("capture LFSR reached the all-zero state");
+
+  candidate_spacing :
+  assert property (candidate && candidate_seen |->
+      since_candidate >= CycleWidth'(WindowSpacingMin) && since_candidate <= CycleWidth'(GapMax))
+  else $error("candidate spacing outside 32..63 words");
+
+  candidate_not_missed :
+  assert property (word_open && candidate_seen |-> since_candidate <= CycleWidth'(GapMax))
+  else $error("no candidate within 63 words of the last one");
+
+  first_candidate :
+  assert property (acc_start ##1 !restart ##1 track |-> candidate)
+  else $error("first candidate not at word r+2");
+
+  no_early_candidate :
+  assert property (acc_start |=> !candidate)
+  else $error("candidate at word r+1");
+
+  // Kept windows
+  kept_within_goal :
+  assert property (kept_total <= last_index + 1'b1)
+  else $error("more kept windows than 2^LOG_WINDOWS");
+
+  kept_reaches_engine :
+  assert property (kept && !restart ##1 !restart [* (KeptToStart - 1)] |=> window_start)
+  else $error("kept window not handed to the statistics engine in cycle n+8");
+
+  window_start_from_kept :
+  assert property (window_start |-> $past(kept, KeptToStart))
+  else $error("window handed over without a kept candidate");
+
+  // A start or soft reset flushes the window in flight, so the next one may
+  // follow sooner
+  window_spacing :
+  assert property (disable iff (!rst_n || restart)
+      window_start |=> !window_start [* (WindowSpacingMin - 1)])
+  else $error("windows closer than 32 words");
+
+  window_flags :
+  assert property (window_first || window_last |-> window_start)
+  else $error("first or last flag outside a window start");
+
+  // Level saturation of the captured samples
+  always_comb begin
+    lanes_within_level = 1'b1;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (signed'(window_sample[lane]) > signed'(level) ||
+          signed'(window_sample[lane]) < -signed'(level)) begin
+        lanes_within_level = 1'b0;
+      end
+    end
+    guard_within_level = signed'(window_sample[NumLanes]) <= signed'(level) &&
+        signed'(window_sample[NumLanes]) >= -signed'(level);
+  end
+
+  lanes_saturated :
+  assert property (window_start |-> lanes_within_level)
+  else $error("captured sample beyond the level");
+
+  guard_saturated :
+  assert property (window_start && !restart |=> guard_within_level)
+  else $error("captured lane 0 of the next word beyond the level");
+
+  accumulation_completed :
+  cover property (window_start && window_last);
+
+endmodule

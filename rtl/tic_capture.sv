@@ -1,0 +1,204 @@
+// Capture schedule, accumulation control and window capture
+//
+// The schedule runs in input time from the first candidate r+2, and three
+// cycles after each candidate the qualifier's flags decide whether its window
+// is kept, the N-th kept window closing the accumulation. When the window's
+// word reaches the registered tap we capture its sixteen samples and then
+// lane 0 of the next word, saturated at the level. A start or soft reset
+// flushes every flag in flight, since those words belong to the old
+// accumulation.
+
+module tic_capture
+  import tic_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [4:0] log_windows,
+    input logic [QualLevelWidth-1:0] qual_level,
+
+    tic_cal_ctrl_if.cal   ctrl,
+    tic_word_if.capture   word,
+    tic_window_if.capture window,
+
+    output logic [ClipCountWidth-1:0] clip_count
+);
+
+  localparam int unsigned CaptureDelay = SumStage - DecisionDelay;
+  localparam logic [TapWidth-1:0] LevelMax = TapWidth'(TapLimit);
+  localparam logic [TapWidth-1:0] LevelReset = TapWidth'(2 * CalCfgReset.qual_level);
+  localparam logic [WindowCountWidth-1:0] LastIndexReset =
+      WindowCountWidth'((1 << CalCfgReset.log_windows) - 1);
+
+  logic restart;
+
+  logic [LfsrWidth-1:0] lfsr;
+  logic [LfsrWidth-1:0] lfsr_next;
+  logic start_pending;
+  logic open;
+  logic [WindowGapBits:0] gap;
+  logic word_open;
+  logic candidate;
+
+  logic [TapWidth-1:0] level;
+  logic [TapWidth-1:0] level_next;
+  logic [WindowCountWidth-1:0] last_index;
+
+  logic [DecisionDelay-1:0] open_pipe;
+  logic [DecisionDelay-1:0] candidate_pipe;
+  logic in_accumulation;
+  logic counted;
+  logic kept;
+  logic kept_first;
+  logic kept_last;
+  logic [WindowCountWidth-1:0] kept_total;
+  logic ended;
+
+  logic [CaptureDelay-1:0] counted_pipe;
+  logic [CaptureDelay-1:0] kept_pipe;
+  logic [CaptureDelay-1:0] first_pipe;
+  logic [CaptureDelay-1:0] last_pipe;
+  logic capture_word;
+  logic clip_held;
+
+  // Five LFSR steps, b = s[22] ^ s[17] shifted in at the bottom
+  function automatic logic [LfsrWidth-1:0] lfsr_advance(input logic [LfsrWidth-1:0] state);
+    logic [LfsrWidth-1:0] next;
+    next = state;
+    for (int step = 0; step < LfsrStepsPerCandidate; step++) begin
+      next = {next[LfsrWidth-2:0], next[LfsrTapHigh] ^ next[LfsrTapLow]};
+    end
+    return next;
+  endfunction
+
+  function automatic logic [TapWidth-1:0] saturate(input logic [TapWidth-1:0] sample,
+                                                   input logic [TapWidth-1:0] limit);
+    if (signed'(sample) > signed'(limit)) return limit;
+    if (signed'(sample) < -signed'(limit)) return -limit;
+    return sample;
+  endfunction
+
+  assign restart   = ctrl.acc_start || ctrl.soft_reset;
+
+  // Schedule
+  assign lfsr_next = lfsr_advance(lfsr);
+  assign word_open = open && ctrl.track;
+  assign candidate = word_open && gap == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.soft_reset) lfsr <= LfsrSeed;
+    else if (candidate) lfsr <= lfsr_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_pending <= 1'b0;
+      open <= 1'b0;
+      gap <= '0;
+    end else begin
+      start_pending <= ctrl.acc_start;
+
+      if (restart) open <= 1'b0;
+      else if (start_pending) open <= 1'b1;
+      else if (!ctrl.track || (kept && kept_last)) open <= 1'b0;
+
+      if (ctrl.acc_start) begin
+        gap <= (WindowGapBits + 1)'(FirstCandidateDelay - 1);
+      end else if (candidate) begin
+        gap <= (WindowGapBits + 1)'(WindowSpacingMin - 1) + (WindowGapBits + 1)'(
+            lfsr_next[WindowGapBits-1:0]);
+      end else if (gap != '0) begin
+        gap <= gap - 1'b1;
+      end
+    end
+  end
+
+  // LOG_WINDOWS and QUAL_LEVEL are taken when the accumulation starts
+  assign level_next = qual_level[QualLevelWidth-1] ? LevelMax : {qual_level, 1'b0};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level <= LevelReset;
+      last_index <= LastIndexReset;
+    end else if (ctrl.acc_start) begin
+      level <= level_next;
+      last_index <= (WindowCountWidth'(1) << log_windows) - 1'b1;
+    end
+  end
+
+  // Decision in cycle n+3
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      open_pipe <= '0;
+      candidate_pipe <= '0;
+    end else begin
+      open_pipe <= {open_pipe[DecisionDelay-2:0], word_open};
+      candidate_pipe <= {candidate_pipe[DecisionDelay-2:0], candidate};
+    end
+  end
+
+  assign in_accumulation = open_pipe[DecisionDelay-1] && !ended;
+  assign counted = in_accumulation && word.qualified;
+  assign kept = candidate_pipe[DecisionDelay-1] && in_accumulation && word.window_ok;
+  assign kept_first = kept_total == '0;
+  assign kept_last = kept_total == last_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      kept_total <= '0;
+      ended <= 1'b0;
+    end else if (kept) begin
+      kept_total <= kept_total + 1'b1;
+      if (kept_last) ended <= 1'b1;
+    end
+  end
+
+  // On to the registered tap in cycle n+7
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      counted_pipe <= '0;
+      kept_pipe <= '0;
+      first_pipe <= '0;
+      last_pipe <= '0;
+    end else begin
+      counted_pipe <= {counted_pipe[CaptureDelay-2:0], counted};
+      kept_pipe <= {kept_pipe[CaptureDelay-2:0], kept};
+      first_pipe <= {first_pipe[CaptureDelay-2:0], kept && kept_first};
+      last_pipe <= {last_pipe[CaptureDelay-2:0], kept && kept_last};
+    end
+  end
+
+  assign word.counted = counted_pipe[CaptureDelay-1];
+  assign capture_word = kept_pipe[CaptureDelay-1];
+
+  // Capture register: word n in cycle n+7, lane 0 of word n+1 in cycle n+8
+  always_ff @(posedge clk) begin
+    if (capture_word) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        window.sample[lane] <= saturate(word.sample[lane], level);
+      end
+    end
+    if (window.start) window.sample[NumLanes] <= saturate(word.sample[0], level);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      window.start <= 1'b0;
+      window.first <= 1'b0;
+      window.last <= 1'b0;
+      clip_held <= 1'b0;
+    end else begin
+      window.start <= capture_word;
+      window.first <= first_pipe[CaptureDelay-1];
+      window.last  <= last_pipe[CaptureDelay-1];
+      if (capture_word) clip_held <= word.clip;
+    end
+  end
+
+  // Clip count, once the flag of word n+1 is in
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) clip_count <= '0;
+    else if (window.start && (clip_held || word.clip)) clip_count <= clip_count + 1'b1;
+  end
+
+endmodule
