@@ -22,7 +22,7 @@ TB_CPP := $(wildcard dv/tb/*.cpp)
 MODEL_CPP := $(filter-out dv/model/tic_model_selftest.cpp,$(wildcard dv/model/*.cpp))
 CPP_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h sw/*.h)
 
-.PHONY: all lint lint-synth lint-sim elab tb selftest test synth study clean
+.PHONY: all lint lint-synth lint-sim elab tb selftest unit test synth study clean
 
 all: lint test elab
 
@@ -74,12 +74,30 @@ $(SELFTEST_BIN): dv/model/tic_model_selftest.cpp $(MODEL_CPP) $(wildcard dv/mode
 	@mkdir -p $(@D)
 	g++ -std=c++17 -O2 -Wall -o $@ $(filter %.cpp,$^)
 
+# Unit bench of the statistics engine, built with the checkers bound
+
+STATS_UNIT := dv/unit/tic_stats
+STATS_UNIT_DIR := $(BUILD)/unit/tic_stats
+STATS_UNIT_BIN := $(STATS_UNIT_DIR)/Vtic_stats_unit
+STATS_UNIT_CPP := $(wildcard $(STATS_UNIT)/*.cpp)
+STATS_UNIT_LIST := $(STATS_UNIT)/testlist.txt
+
+$(STATS_UNIT_BIN): $(RTL_F) $(RTL_SRC) $(CHECKERS_F) $(CHECKERS_SRC) $(STATS_UNIT)/tic_stats_unit.sv \
+  $(STATS_UNIT_CPP) $(wildcard $(STATS_UNIT)/*.h) lint/verilator.vlt
+	@mkdir -p $(STATS_UNIT_DIR)
+	verilator --cc --exe --build --assert -Wall --x-assign unique --x-initial unique \
+	  --quiet -j $(JOBS) --Mdir $(STATS_UNIT_DIR) --top-module tic_stats_unit \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/$(STATS_UNIT)" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
+	  lint/verilator.vlt -f $(RTL_F) -f $(CHECKERS_F) $(STATS_UNIT)/tic_stats_unit.sv \
+	  $(abspath $(STATS_UNIT_CPP))
+
 # Tests
 #
-# The closing line counts the model self-test, every testlist line and the
-# oracle spur run as one test each. A testlist line that matches the name and
-# seed of a known issue is reported as XFAIL and left out of both counts, or
-# as XPASS and counted as passed.
+# The closing line counts the model self-test, every line of the testlist
+# and of the unit test lists, and the oracle spur run as one test each. A
+# test line that matches the name and seed of a known issue is reported as
+# XFAIL and left out of both counts, or as XPASS and counted as passed.
 
 TESTLIST := dv/tests/testlist.txt
 KNOWN_ISSUES := dv/tests/known_issues.txt
@@ -87,13 +105,14 @@ TEST_DIR := $(BUILD)/test
 ORACLE_DIR := $(BUILD)/oracle
 TEST_TIMEOUT ?= 900
 
-# One testlist line in, one result line out
+# One test line in, one result line out, run by TEST_BIN with its log in
+# TEST_LOGS
 define run_test
 name=$$1 seed=$$2
 shift 2
-log=$(TEST_DIR)/$$name.$$seed.log
+log=$$TEST_LOGS/$$name.$$seed.log
 rc=0
-timeout -k 10 $(TEST_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed "$$@" +verilator+rand+reset+2 > $$log 2>&1 || rc=$$?
+timeout -k 10 $(TEST_TIMEOUT) $$TEST_BIN +test=$$name +seed=$$seed "$$@" +verilator+rand+reset+2 > $$log 2>&1 || rc=$$?
 last=$$(grep -v '^[[:space:]]*$$' $$log | tail -n 1 || true)
 if [ $$rc -eq 0 ] && [[ $$last == PASS* ]]; then
   verdict=PASS note=
@@ -110,35 +129,61 @@ echo "$$verdict $$name $$seed$${*:+ $$*}$${note:+  ($$note)}"
 endef
 export run_test
 
-test: $(TB_BIN) $(SELFTEST_BIN)
+# Closing counts of a results file
+define count_results
+results=$$1
+passed=$$(grep -c -E '^X?PASS ' $$results || true)
+failed=$$(grep -c '^FAIL ' $$results || true)
+xfail=$$(grep -c '^XFAIL ' $$results || true)
+if grep -q '^XPASS ' $$results; then
+  echo "********************************************************************"
+  echo "XPASS: these known issues now pass, take them out of $(KNOWN_ISSUES):"
+  grep '^XPASS ' $$results
+  echo "********************************************************************"
+fi
+[ $$xfail -eq 0 ] || echo "XFAIL: $$xfail known issue(s) still fail, counted in neither total"
+echo "$$passed passed, $$failed failed"
+[ $$failed -eq 0 ]
+endef
+export count_results
+
+# Test lines without comments or blank lines
+test_lines = sed -e 's/\#.*//' -e 's/[[:space:]]*$$//' -e '/^$$/d' $(1) > $(2) && \
+  { test -s $(2) || { echo "test: $(1) lists no test"; exit 1; }; }
+
+check_known_issues = if [ -f $(KNOWN_ISSUES) ] && grep -v '^[[:space:]]*$$' $(KNOWN_ISSUES) \
+  | grep -v '\#[[:space:]]*[^[:space:]]'; then echo "test: every known issue needs a reason after '\#'"; exit 1; fi
+
+STATS_UNIT_RUN := $(STATS_UNIT_DIR)/run
+
+unit: $(STATS_UNIT_BIN)
+	@rm -rf $(STATS_UNIT_RUN)
+	@mkdir -p $(STATS_UNIT_RUN)
+	@$(call check_known_issues)
+	@$(call test_lines,$(STATS_UNIT_LIST),$(STATS_UNIT_RUN)/lines.txt)
+	@TEST_BIN=$(STATS_UNIT_BIN) TEST_LOGS=$(STATS_UNIT_RUN) xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ \
+	  < $(STATS_UNIT_RUN)/lines.txt | tee $(STATS_UNIT_RUN)/results.txt
+	@bash -c "$$count_results" _ $(STATS_UNIT_RUN)/results.txt
+
+test: $(TB_BIN) $(SELFTEST_BIN) $(STATS_UNIT_BIN)
 	@rm -rf $(TEST_DIR) $(ORACLE_DIR)
 	@mkdir -p $(TEST_DIR)
-	@if [ -f $(KNOWN_ISSUES) ] && grep -v '^[[:space:]]*$$' $(KNOWN_ISSUES) | grep -v '#[[:space:]]*[^[:space:]]'; then \
-	  echo "test: every known issue needs a reason after '#'"; exit 1; fi
-	@sed -e 's/#.*//' -e 's/[[:space:]]*$$//' -e '/^$$/d' $(TESTLIST) > $(TEST_DIR)/lines.txt
-	@test -s $(TEST_DIR)/lines.txt || { echo "test: $(TESTLIST) lists no test"; exit 1; }
+	@$(call check_known_issues)
+	@$(call test_lines,$(TESTLIST),$(TEST_DIR)/lines.txt)
+	@$(call test_lines,$(STATS_UNIT_LIST),$(TEST_DIR)/stats_unit_lines.txt)
 	@{ \
 	  if timeout -k 10 $(TEST_TIMEOUT) $(SELFTEST_BIN) > $(TEST_DIR)/model_selftest.log 2>&1; then echo "PASS model_selftest"; \
 	  else echo "FAIL model_selftest  (see $(TEST_DIR)/model_selftest.log)"; fi; \
-	  xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ < $(TEST_DIR)/lines.txt; \
+	  TEST_BIN=$(TB_BIN) TEST_LOGS=$(TEST_DIR) xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ < $(TEST_DIR)/lines.txt; \
+	  TEST_BIN=$(STATS_UNIT_BIN) TEST_LOGS=$(TEST_DIR) xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ \
+	    < $(TEST_DIR)/stats_unit_lines.txt; \
 	  log=$(TEST_DIR)/oracle.log rc=0; \
 	  timeout -k 10 $(TEST_TIMEOUT) python3 dv/pymodel/oracle.py --sim $(TB_BIN) --work $(ORACLE_DIR) > $$log 2>&1 || rc=$$?; \
 	  closing=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
 	  if [ $$rc -eq 0 ] && [[ $$closing == *" 0 failed" ]]; then echo "PASS oracle  ($$closing)"; \
 	  else echo "FAIL oracle  (exit $$rc, $${closing:-no closing line}, see $$log)"; fi; \
 	} | tee $(TEST_DIR)/results.txt
-	@results=$(TEST_DIR)/results.txt; \
-	passed=$$(grep -c -E '^X?PASS ' $$results || true); \
-	failed=$$(grep -c '^FAIL ' $$results || true); \
-	xfail=$$(grep -c '^XFAIL ' $$results || true); \
-	if grep -q '^XPASS ' $$results; then \
-	  echo "********************************************************************"; \
-	  echo "XPASS: these known issues now pass, take them out of $(KNOWN_ISSUES):"; \
-	  grep '^XPASS ' $$results; \
-	  echo "********************************************************************"; fi; \
-	[ $$xfail -eq 0 ] || echo "XFAIL: $$xfail known issue(s) still fail, counted in neither total"; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	@bash -c "$$count_results" _ $(TEST_DIR)/results.txt
 
 # Mutant suite
 #

@@ -10,8 +10,8 @@ misreading shared by model and RTL still shows. Tests start from random
 initial state (``+verilator+rand+reset+2``) with the bound checkers'
 assertions on, and a cycle watchdog fails a test that hangs.
 
-``make test`` runs the model self-test, every line of the test list with its
-fixed seed, and the oracle spur tests.
+``make test`` runs the model self-test, every line of the test list and of
+the unit test lists with its fixed seed, and the oracle spur tests.
 
 Correction path
 ---------------
@@ -84,6 +84,33 @@ Registers, modes and resets
      - IRQ_ENABLE, W1C and ``irq`` timing with RESTORE_ERROR as the source
    * - ``random_apb``
      - Long random APB traffic over the whole map with random data traffic
+
+Unit testbenches
+----------------
+
+A unit testbench drives one unit through its own ports, with the bound
+checkers on and random initial state, and checks it against sums that the
+C++ driver computes from its own stimulus. ``make unit`` builds and runs them
+alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - What it shows
+   * - ``tic_stats``
+     - Windows exactly 32 cycles apart and at random spacing up to 63, with
+       samples at ±4095, at the saturation level and across the range, in
+       accumulations of 1 to 65,536 windows. Every lane's P and R is read
+       bit-exactly through the host read port and the loop's RAM port. Host
+       reads at random times during accumulation follow the handshake,
+       return the lane as it stood before or after the window in flight, and
+       never drop or delay a window. The flop registers read back what is
+       driven. After done the loop's RAM reads and writes and the multiplier
+       products are checked. Restarts (also with a window still in flight),
+       soft reset, leaving TRACK and ``rst_n`` in mid-accumulation, and zero
+       sums before the first window, are covered as well.
 
 Bound checkers
 --------------
