@@ -568,9 +568,10 @@ Register map
 The statistics registers show the sums of the calibration algorithm
 (*Statistics* in the calibration algorithm) for the accumulation in
 progress, or for the last one once it has ended, and they are meant for
-bring-up and for verification. The lane sums, C, CL and the concentration
-sums are cleared when an accumulation starts, by a soft reset and by
-``rst_n``. STAT_P and STAT_R read zero from the start of an accumulation, a
+bring-up and for verification. The lane sums, C, CL, the concentration
+sums and WINDOW_COUNT are cleared when an accumulation starts, by a soft
+reset and by ``rst_n``. An accumulation that starts in cycle r, or a soft
+reset that acts at the end of cycle r, makes them read zero from cycle r+1. STAT_P and STAT_R read zero from the start of an accumulation, a
 soft reset or ``rst_n`` until the first window of the accumulation has been
 written to the lane RAM. The timing of every statistic is given in
 *Statistics timing* below.

@@ -487,18 +487,19 @@ def main():
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--units", nargs="+", default=UNITS, help="draw from these units only")
     parser.add_argument("--list", action="store_true", help="print the eligible lines and stop")
     args = parser.parse_args()
 
     sources = read_file_list(RTL_F)
     units = {Path(source).stem: source for source in sources}
-    missing = [unit for unit in UNITS if unit not in units]
+    missing = [unit for unit in args.units if unit not in units]
     if missing:
         sys.exit(f"draw: {', '.join(missing)} not in {RTL_F.relative_to(ROOT)}")
     enums = enum_items((ROOT / source).read_text() for source in sources)
 
     pool = {}
-    for unit in UNITS:
+    for unit in args.units:
         for number, code, line_class, faults in logic_lines(ROOT / units[unit], unit, enums):
             pool[f"{units[unit]}:{number}"] = (units[unit], number, code, line_class, faults)
     if args.list:
