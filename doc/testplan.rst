@@ -10,6 +10,14 @@ misreading shared by model and RTL still shows. Tests start from random
 initial state (``+verilator+rand+reset+2``) with the bound checkers'
 assertions on, and a cycle watchdog fails a test that hangs.
 
+The statistics registers and WINDOW_COUNT are an exception, because the
+interface specification fixes their value only once the words that change
+them have settled. The model knows, for every read, whether the value is
+fixed, and the harness compares the data of such reads only. The other reads
+of these registers still have their PREADY, PSLVERR and undefined bits
+checked. A STAT_P or STAT_R read waits for the lane RAM port, so the harness
+lets the design choose when it completes after its two fixed wait states.
+
 ``make test`` runs the model self-test, every line of the test list with its
 fixed seed, and the oracle spur tests.
 
@@ -85,6 +93,51 @@ Registers, modes and resets
    * - ``random_apb``
      - Long random APB traffic over the whole map with random data traffic
 
+Calibration statistics
+----------------------
+
+These tests run in TRACK with every loop disabled. Each takes the snapshot
+lock before its last accumulation ends, so the loop's commit waits and the
+sums stay in place. Once 48 cycles have passed after the last window, the
+test reads WINDOW_COUNT and all 86 statistics registers and lists every one
+that differs from the model. The values must also satisfy relations that
+need no model: WINDOW_COUNT is 2^W, J is min(C, 2^16) / 64, CL is at most
+the window count, P is at most N·L², R[l]² is at most P[l]·P[l+1] and BS² is
+at most J·BQ. Random statistics reads during the accumulation check the wait
+states of STAT_P and STAT_R (at most 64 while windows arrive) and the data
+whenever the model has it settled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it shows
+   * - ``stats_basic``
+     - A tone with the receive window open and no hold-off, one accumulation
+       for each W from 12 to 16 (W = 16 runs about 3.1 million cycles), a
+       random QUAL_LEVEL so that the level saturation is reached in some
+       runs, and kept windows at the minimum spacing of 32 words
+   * - ``stats_tdd``
+     - Receive gaps and AGC steps inside the accumulation with random
+       hold-offs up to 600 clocks, and with both hold-offs at zero. Partial
+       windows are discarded and the schedule goes on.
+   * - ``stats_valid``
+     - ``adc_valid`` drops of 1 to 3 cycles inside the accumulation
+   * - ``stats_clip``
+     - Bursts of raw clip codes on some or all lanes inside the accumulation,
+       CL non-zero and exact
+   * - ``stats_reset``
+     - Soft resets in TRACK and ``rst_n`` in mid-accumulation, each followed
+       by a statistics read set up in the first cycle after it, which must
+       read zero, then a full accumulation whose schedule restarts from the
+       LFSR seed and whose receive hold-off runs again after the reset
+   * - ``stats_modes``
+     - TRACK left for FREEZE, BYPASS or FOREGROUND half-way between two
+       candidates and entered again, with new coefficients and soft resets
+       in between, then a full accumulation that continues the LFSR
+       sequence
+
 Bound checkers
 --------------
 
@@ -132,8 +185,6 @@ tests when the capture, statistics, loop and qualifier units land.
      - Gain loop stable with the tap saturated at the level
    * - 0.5 ps skew step mid-run
      - Skew re-converges within the target
-   * - TDD gaps and AGC steps inside a window
-     - Partial windows discarded, qualified-window count from the model
    * - Clipping burst with DC
      - All loops frozen, offsets bit-exact through the burst
    * - Long run of matched lanes in TRACK

@@ -80,6 +80,7 @@ class Sequencer {
   bool snap_valid() const { return snap_valid_; }
   uint32_t snap_crc() const { return snap_crc_; }
   uint32_t restore_crc() const { return restore_crc_; }
+  bool soft_reset_pending() const { return soft_reset_pending_; }
 
   bool bypass() const { return mode_ == kModeBypass; }
   bool snapshot_in_flight() const { return snap_phase_ != 0; }

@@ -2,11 +2,24 @@
 
 #include "tic_model.h"
 
+#include "../../sw/tic_regs.h"
 #include "tic_bank.h"
 #include "tic_datapath.h"
 #include "tic_regfile.h"
+#include "tic_stats_model.h"
 
 namespace tic {
+
+namespace {
+
+constexpr uint32_t kAddressMask = 0xFFCu;
+constexpr uint64_t kStatPairWaits = 2;
+
+bool stat_pair_offset(uint32_t offset) {
+  return offset >= kStatPairBase && offset < kStatLaneSumBase;
+}
+
+}  // namespace
 
 struct Model::State {
   PortIn in;
@@ -15,15 +28,35 @@ struct Model::State {
   Sequencer sequencer;
   RegisterFile registers;
   CalibrationStatus calibration;
+  Statistics statistics;
   uint64_t cycle = 0;
   int port_choice = -1;  // the design's port state in a bounded cycle
+
+  // Access phase in progress and the lane RAM port as the design shows it
+  bool access_open = false;
+  uint64_t access_start = 0;
+  int stat_port_choice = -1;
 
   void reset() {
     datapath.reset();
     bank.reset();
     sequencer.reset();
     registers.reset();
+    statistics.reset();
     calibration = CalibrationStatus{};
+    calibration.statistics = &statistics;
+    access_open = false;
+  }
+
+  uint64_t access_since() const { return access_open ? access_start : cycle; }
+
+  bool stat_pair_read() const {
+    return in.rst_n && in.psel && in.penable && !in.pwrite &&
+           stat_pair_offset(in.paddr & kAddressMask);
+  }
+
+  bool stat_pair_bounded() const {
+    return stat_pair_read() && cycle - access_since() >= kStatPairWaits;
   }
 
   RegisterFile::Access decode() const {
@@ -31,7 +64,25 @@ struct Model::State {
     if (port_choice >= 0 && sequencer.bank_port_bounded()) {
       port_busy = port_choice != 0;
     }
-    return registers.decode(in, sequencer, bank, calibration, port_busy);
+    RegisterFile::Access access =
+        registers.decode(in, sequencer, bank, calibration, port_busy);
+
+    // STAT_P and STAT_R go through the lane RAM's only port
+    if (stat_pair_read() && (!stat_pair_bounded() || stat_port_choice > 0)) {
+      access = RegisterFile::Access{};
+    }
+    return access;
+  }
+
+  Statistics::Config capture_config() const {
+    Statistics::Config config;
+    config.log_windows = registers.config(TIC_REG_UPDATE_CFG) &
+                         TIC_UPDATE_CFG_LOG_WINDOWS_MASK;
+    config.qual_level = registers.config(TIC_REG_QUAL_LEVEL);
+    const uint32_t holdoff = registers.config(TIC_REG_HOLDOFF);
+    config.agc_holdoff = (holdoff >> TIC_HOLDOFF_AGC_LSB) & 0xFFFFu;
+    config.rx_holdoff = (holdoff >> TIC_HOLDOFF_RX_LSB) & 0xFFFFu;
+    return config;
   }
 };
 
@@ -59,24 +110,52 @@ PortOut Model::eval(const PortIn& in) {
 
 void Model::tick() {
   State& s = *state_;
-  ++s.cycle;
+  const uint64_t now = s.cycle;
 
   // Synchronous reset of everything, which also flushes the pipeline
   if (!s.in.rst_n) {
     s.reset();
     s.port_choice = -1;
+    s.stat_port_choice = -1;
+    ++s.cycle;
     return;
   }
 
   const RegisterFile::Access access = s.decode();
+  ++s.cycle;
   s.port_choice = -1;
+  s.stat_port_choice = -1;
   const bool clean = access.ready && !access.error;
+
+  const bool in_access = s.in.psel && s.in.penable;
+  if (in_access && !access.ready) {
+    if (!s.access_open) s.access_start = now;
+    s.access_open = true;
+  } else {
+    s.access_open = false;
+  }
+
+  // What the capture side sees in this cycle, before the edge
+  Statistics::Inputs capture;
+  capture.adc_valid = s.in.adc_valid;
+  capture.adc = s.in.adc;
+  capture.rx_window = s.in.rx_window;
+  capture.agc_step = s.in.agc_step;
+  capture.out = s.datapath.out();
+  capture.track = s.sequencer.mode() == kModeTrack;
+  capture.soft_reset = s.sequencer.soft_reset_pending();
+  capture.snap_lock = s.sequencer.snap_lock();
+  capture.config = s.capture_config();
 
   s.datapath.clock(s.in.adc_valid, s.in.adc, s.bank.active_set(),
                    s.sequencer.bypass());
   const Sequencer::Events events = s.sequencer.clock(
       clean ? access.request : Sequencer::Request{}, s.bank);
   s.registers.clock(access, events, s.calibration);
+
+  capture.track_next = s.sequencer.mode() == kModeTrack;
+  s.statistics.clock(now, capture);
+  s.calibration.window_count = s.statistics.window_count();
 }
 
 int32_t Model::active(CoefKind kind, int lane) const {
@@ -107,5 +186,24 @@ bool Model::port_access() const {
 }
 
 void Model::follow_port(bool busy) { state_->port_choice = busy ? 1 : 0; }
+
+const Statistics& Model::statistics() const { return state_->statistics; }
+
+// A statistics read is checked only if its register has been settled since
+// the access phase began, because the design may sample it in any cycle of
+// the transfer
+bool Model::read_checked() const {
+  const State& s = *state_;
+  const uint32_t offset = s.in.paddr & kAddressMask;
+  if (!s.in.rst_n || !s.in.psel || !s.in.penable || s.in.pwrite) return true;
+  if (offset != kWindowCountOffset && !s.statistics.maps(offset)) return true;
+  return s.statistics.exact(offset, s.access_since());
+}
+
+bool Model::stat_port_bounded() const { return state_->stat_pair_bounded(); }
+
+void Model::follow_stat_port(bool busy) {
+  state_->stat_port_choice = busy ? 1 : 0;
+}
 
 }  // namespace tic

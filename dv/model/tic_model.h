@@ -1,7 +1,8 @@
 // Pecos-TIADC reference model, cycle-accurate at the ports
 //
-// Build tic_model.cpp, tic_arith.cpp, tic_datapath.cpp, tic_bank.cpp and
-// tic_regfile.cpp from this folder together with the testbench.
+// Build tic_model.cpp, tic_arith.cpp, tic_datapath.cpp, tic_bank.cpp,
+// tic_regfile.cpp and tic_stats_model.cpp from this folder together with the
+// testbench.
 #ifndef TIC_MODEL_H
 #define TIC_MODEL_H
 
@@ -34,6 +35,8 @@ struct PortOut {
 
 enum CoefKind { kOffset = 0, kGain = 1, kSkew = 2 };
 
+class Statistics;
+
 // Exact and bounded outputs
 //
 // Every output is exact in every cycle after a reset, except around the
@@ -59,9 +62,23 @@ enum CoefKind { kOffset = 0, kGain = 1, kSkew = 2 };
 // true from a+1 to a+51, and snapshot_age() counts those cycles from 1 while
 // the walk is not abandoned. STATUS.SNAP_LOCK (from a+2), RELEASE, the
 // restore check (its reads are held exactly from a+1 to a+48) and its commit
-// are exact. With no calibration side built, the loop engine never reads the
-// bank, and HEALTH_*, UPDATE_COUNT, WINDOW_COUNT, GEAR, STATUS.UPDATE_BUSY
-// and the calibration IRQ bits keep their reset values.
+// are exact.
+//
+// The capture side and the statistics are modelled, the loop engine is not.
+// HEALTH_*, UPDATE_COUNT, GEAR, STATUS.UPDATE_BUSY and the calibration IRQ
+// bits keep their reset values, and the loop's commit window and bank
+// writes are not made. After the last window of an accumulation, the
+// statistics and the correction path therefore stay exact only while the
+// loop's commit waits for the snapshot lock.
+//
+// The statistics registers and WINDOW_COUNT are exact only once the words
+// that change them have settled, so read_checked() tells whether the data of
+// the read completing in this cycle is fixed. A STAT_P or STAT_R read waits
+// at least two cycles and then for the lane RAM port, whose arbitration is
+// bounded, not fixed. stat_port_bounded() is true while such a read may
+// complete, and follow_stat_port() makes the model take the design's choice
+// until the next tick(). The model's own choice completes it after exactly
+// two wait states.
 class Model {
  public:
   Model();
@@ -93,6 +110,12 @@ class Model {
   bool port_bounded() const;
   bool port_access() const;
   void follow_port(bool busy);
+
+  // Statistics registers
+  const Statistics& statistics() const;
+  bool read_checked() const;
+  bool stat_port_bounded() const;
+  void follow_stat_port(bool busy);
 
  private:
   struct State;

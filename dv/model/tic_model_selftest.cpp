@@ -10,6 +10,7 @@
 #include "tic_arith.h"
 #include "tic_model.h"
 #include "tic_selftest_bench.h"
+#include "tic_stats_model.h"
 
 namespace {
 
@@ -534,6 +535,193 @@ void test_merge_hold() {
               "merged into the reloaded value");
 }
 
+
+// Capture schedule and statistics
+
+void test_capture_lfsr() {
+  // First step from the seed by hand: b = s[22] ^ s[17] = 1 ^ 1
+  check_equal(tic::capture_lfsr_step(0x5A5A5Au), 0x34B4B4u,
+              "one step from the seed");
+
+  // States after each candidate's five steps, and the spacing they give
+  const uint32_t states[] = {0x4B4B44u, 0x696888u, 0x2D1111u, 0x222223u};
+  const uint64_t spacings[] = {36, 40, 49, 35};
+  uint32_t state = tic::kCaptureSeed;
+  for (int candidate = 0; candidate < 4; ++candidate) {
+    for (int step = 0; step < 5; ++step) state = tic::capture_lfsr_step(state);
+    check_equal(state, states[candidate], "LFSR state after a candidate");
+    check_equal(32 + (state & 31u), spacings[candidate], "candidate spacing");
+  }
+
+  // x^23 + x^18 + 1 is primitive, so the seed comes back after 2^23 - 1 steps
+  state = tic::kCaptureSeed;
+  uint64_t period = 0;
+  do {
+    state = tic::capture_lfsr_step(state);
+    ++period;
+  } while (state != tic::kCaptureSeed && period < (1u << 23));
+  check_equal(period, (1 << 23) - 1, "LFSR period");
+}
+
+void test_tap_and_level() {
+  check_equal(tic::tap_sample(8191), 4095, "tap of the largest output");
+  check_equal(tic::tap_sample(-8192), -4095, "tap of -8192 clamps to -4095");
+  check_equal(tic::tap_sample(-8190), -4095, "tap of -8190");
+  check_equal(tic::tap_sample(-3), -2, "tap floors");
+  check_equal(tic::tap_sample(3), 1, "tap floors, positive");
+  check_equal(tic::window_level(1920), 3840, "level at the reset QUAL_LEVEL");
+  check_equal(tic::window_level(2047), 4094, "level just below the limit");
+  check_equal(tic::window_level(2048), 4095, "level clamped to 4095");
+  check_equal(tic::window_level(4095), 4095, "level at the largest QUAL_LEVEL");
+  check_equal(tic::level_saturate(3841, 3840), 3840, "saturated high");
+  check_equal(tic::level_saturate(-4095, 3840), -3840, "saturated low");
+  check_equal(tic::level_saturate(-3840, 3840), -3840, "at the level");
+  check_equal(tic::level_saturate(77, 0), 0, "level zero");
+}
+
+void test_window_products() {
+  // v = 1..16 and v[16] = -3: P[l] = (l+1)^2, R[l] = (l+1)(l+2), R[15] = -48
+  tic::StatSums sums;
+  tic::WindowSamples v{};
+  for (int k = 0; k < 16; ++k) v[k] = k + 1;
+  v[16] = -3;
+  tic::add_window(sums, v);
+  tic::add_window(sums, v);
+  check_equal(sums.windows, 2, "two windows");
+  check_equal(sums.power[0], 2, "P[0]");
+  check_equal(sums.power[15], 512, "P[15]");
+  check_equal(sums.pair[6], 2 * 7 * 8, "R[6]");
+  check_equal(sums.pair[15], -96, "R[15] takes lane 0 of the next word");
+
+  // Register fields
+  sums.power[3] = 0x123456789Aull;
+  sums.pair[3] = -5;
+  sums.pair[4] = -(int64_t{1} << 40);
+  sums.lane_sum[2] = -7;
+  sums.block_sum = -1;
+  sums.block_square = 0xABCDEF0123ull;
+  uint32_t value = 0;
+  tic::stat_register(sums, 0x430, &value);
+  check_equal(value, 0x3456789A, "STAT_P_LOW[3]");
+  tic::stat_register(sums, 0x434, &value);
+  check_equal(value, 0x12, "STAT_P_HIGH[3]");
+  tic::stat_register(sums, 0x438, &value);
+  check_equal(value, 0xFFFFFFFB, "STAT_R_LOW[3]");
+  tic::stat_register(sums, 0x43C, &value);
+  check_equal(value, 0xFFFFFFFF, "STAT_R_HIGH[3] of -5");
+  tic::stat_register(sums, 0x44C, &value);
+  check_equal(value, 0xFFFFFF00, "STAT_R_HIGH[4] of -2^40");
+  tic::stat_register(sums, 0x508, &value);
+  check_equal(value, 0xFFFFFFF9, "STAT_M[2]");
+  tic::stat_register(sums, 0x54C, &value);
+  check_equal(value, 0xFFFFFFFF, "STAT_CONC_SUM");
+  tic::stat_register(sums, 0x550, &value);
+  check_equal(value, 0xCDEF0123, "STAT_CONC_SQ_LOW");
+  tic::stat_register(sums, 0x554, &value);
+  check_equal(value, 0xB, "STAT_CONC_SQ_HIGH keeps bits 35:32");
+  check(!tic::stat_register(sums, 0x558, &value),
+        "0x558 is outside the window");
+}
+
+// A constant word in TRACK, so every sum is a count times a product
+void test_statistics_constant_word() {
+  Bench bench;
+  Bench::Word word{};
+  for (int k = 0; k < kLanes; ++k) word[k] = 100 * (k - 8);
+  word[15] = 2047;  // raw clip code, tap 4094 above the level 3840
+  bench.stimulus = [&](uint64_t) { return word; };
+  bench.reset();
+  bench.write(0x050, 0);  // HOLDOFF
+  bench.in.rx_window = true;
+  bench.idle(3);
+  const uint64_t a = bench.write(kModeReq, 1).done;
+  const uint64_t c0 = a + 3;
+  bench.idle(1);
+  check_equal(bench.model.statistics().first_candidate(), c0,
+              "first candidate at r + 2");
+
+  // Close the receive window at g: the last qualified word is g - 2
+  const uint64_t g = c0 + 3000;
+  bench.idle(static_cast<int>(g - bench.now()));
+  bench.in.rx_window = false;
+  bench.idle(100);
+
+  // Candidates from c0 whose word n + 1 is still qualified
+  uint64_t windows = 0;
+  uint32_t state = tic::kCaptureSeed;
+  for (uint64_t n = c0; n + 1 <= g - 2;) {
+    ++windows;
+    for (int step = 0; step < 5; ++step) state = tic::capture_lfsr_step(state);
+    n += 32 + (state & 31u);
+  }
+  const int64_t count = static_cast<int64_t>(g - 1 - c0);
+  std::array<int64_t, kLanes + 1> v{};
+  for (int k = 0; k < kLanes; ++k) v[k] = 2 * word[k];
+  v[15] = 3840;
+  v[16] = v[0];
+  const int64_t tap15 = 4094;
+  const int64_t blocks = count / 64;
+  const int64_t average = -100;  // (64 * (-1600 + 1400)) >>> 7
+
+  auto read = [&](uint32_t addr) { return bench.read(addr).rdata; };
+  auto low = [](int64_t x) { return static_cast<uint32_t>(x); };
+  auto high = [](int64_t x) {
+    return static_cast<uint32_t>(static_cast<int32_t>(x >> 32));
+  };
+  check_equal(read(0x074), windows, "WINDOW_COUNT of the constant word");
+  bool sums_ok = true;
+  for (int k = 0; k < kLanes; ++k) {
+    const int64_t p = static_cast<int64_t>(windows) * v[k] * v[k];
+    const int64_t r = static_cast<int64_t>(windows) * v[k] * v[k + 1];
+    const int64_t m = count * (k == 15 ? tap15 : v[k]);
+    const uint32_t base = 0x400 + 16 * k;
+    sums_ok = sums_ok && read(base) == low(p) &&
+              read(base + 4) == (high(p) & 0xFFu) && read(base + 8) == low(r) &&
+              read(base + 12) == high(r) && read(0x500 + 4 * k) == low(m);
+  }
+  check(sums_ok, "P, R and M of the constant word");
+  check_equal(read(0x540), count, "STAT_COUNT");
+  check_equal(read(0x544), windows, "STAT_CLIP counts every window");
+  check_equal(read(0x548), blocks, "STAT_CONC_BLOCKS");
+  check_equal(static_cast<int32_t>(read(0x54C)), blocks * average,
+              "STAT_CONC_SUM");
+  check_equal(read(0x550), blocks * average * average, "STAT_CONC_SQ_LOW");
+
+  // STAT_P and STAT_R wait two cycles when the lane RAM port is free
+  const uint64_t setup = bench.now();
+  check_equal(bench.read(0x408).done - setup, 3,
+              "STAT_R read with two wait states");
+  check(bench.write(0x400, 1).error, "STAT_P is read-only");
+
+  // A soft reset in TRACK clears the sums and restarts the schedule
+  bench.in.rx_window = true;
+  const uint64_t soft = bench.write(kCmd, 1u << 1).done;
+  bench.idle(1);
+  check_equal(bench.model.statistics().first_candidate(), soft + 3,
+              "first candidate after a soft reset");
+  check_equal(read(0x074), 0, "WINDOW_COUNT after a soft reset");
+  check_equal(read(0x540), 0, "STAT_COUNT after a soft reset");
+  bench.idle(200);
+  check_equal(bench.model.statistics().last_candidate(),
+              soft + 3 + 36 + 40 + 49 + 35, "schedule restarts from the seed");
+
+  // Leaving TRACK next to a candidate leaves the sums and the schedule open
+  bench.idle(20);
+  const tic::Statistics& stats = bench.model.statistics();
+  check(stats.exact(0x074, bench.now()), "WINDOW_COUNT fixed between windows");
+  const uint64_t next = stats.next_candidate();
+  bench.idle(static_cast<int>(next - 2 - bench.now()));
+  bench.write(kModeReq, 0);
+  bench.idle(100);
+  check(!stats.exact(0x074, bench.now()), "WINDOW_COUNT open after a discard");
+  bench.write(kModeReq, 1);
+  bench.idle(100);
+  check(!stats.exact(0x540, bench.now()), "schedule open after the discard");
+  bench.write(kCmd, 1u << 1);
+  bench.idle(2);
+  check(stats.exact(0x540, bench.now() - 1), "a soft reset fixes the sums");
+}
+
 }  // namespace
 
 int main() {
@@ -551,6 +739,10 @@ int main() {
     test_invalid_words();
     test_restore_and_snapshot();
     test_merge_hold();
+    test_capture_lfsr();
+    test_tap_and_level();
+    test_window_products();
+    test_statistics_constant_word();
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;

@@ -6,6 +6,7 @@
 
 #include "../../sw/tic_regs.h"
 #include "tic_arith.h"
+#include "tic_stats_model.h"
 
 namespace tic {
 
@@ -71,6 +72,11 @@ void RegisterFile::reset() {
   irq_ = false;
 }
 
+uint32_t RegisterFile::config(uint32_t offset) const {
+  const int index = config_index(offset);
+  return index >= 0 ? config_[index] : 0;
+}
+
 int RegisterFile::config_index(uint32_t offset) {
   for (int i = 0; i < kConfigRegs; ++i) {
     if (kConfig[i].offset == offset) return i;
@@ -96,6 +102,10 @@ uint32_t RegisterFile::read(uint32_t offset, const Sequencer& sequencer,
 
   const int index = config_index(offset);
   if (index >= 0) return config_[index];
+
+  if (calibration.statistics && calibration.statistics->maps(offset)) {
+    return calibration.statistics->read(offset);
+  }
 
   switch (offset) {
     case TIC_REG_ID:

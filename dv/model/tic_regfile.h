@@ -10,6 +10,8 @@
 
 namespace tic {
 
+class Statistics;
+
 // What the calibration side shows the registers. All zero until that side
 // is modelled, which is its state after a reset.
 struct CalibrationStatus {
@@ -19,6 +21,7 @@ struct CalibrationStatus {
   uint32_t gear = 0;
   bool update_busy = false;
   uint32_t irq_events = 0;  // IRQ_STATUS bits raised in this cycle
+  const Statistics* statistics = nullptr;  // STAT_* window
 };
 
 class RegisterFile {
@@ -49,6 +52,9 @@ class RegisterFile {
              const CalibrationStatus& calibration);
 
   bool irq() const { return irq_; }
+
+  // Configuration register at `offset` as it stands, zero if there is none
+  uint32_t config(uint32_t offset) const;
 
  private:
   // Read-write configuration registers from UPDATE_CFG to DIV_CFG

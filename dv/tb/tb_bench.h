@@ -54,4 +54,12 @@ void test_snapshot_restore(Bench& bench);
 void test_irq(Bench& bench);
 void test_random_apb(Bench& bench);
 
+// Calibration statistics
+void test_stats_basic(Bench& bench);
+void test_stats_tdd(Bench& bench);
+void test_stats_valid(Bench& bench);
+void test_stats_clip(Bench& bench);
+void test_stats_reset(Bench& bench);
+void test_stats_modes(Bench& bench);
+
 }  // namespace tb

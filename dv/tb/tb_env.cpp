@@ -6,6 +6,7 @@
 
 #include "Vtic_top.h"
 #include "tic_regs.h"
+#include "tic_stats_model.h"
 #include "verilated.h"
 
 namespace tb {
@@ -161,6 +162,7 @@ void Env::step() {
   now.expected = model.eval(in);
   sample(now.seen);
   follow_walk(now);
+  follow_stat_port(now);
   now.compared = comparing_;
   if (history_.size() == kHistory) history_.pop_front();
   history_.push_back(now);
@@ -224,8 +226,14 @@ void Env::compare(const Cycle& now) {
   if (read_done && !loose.prdata) {
     const uint32_t mask = loose.prdata_mask;
     if ((seen.prdata & mask) != (expected.prdata & mask)) {
-      mismatch("prdata (paddr " + hex(now.in.paddr) + ")", expected.prdata & mask,
-               seen.prdata & mask, true);
+      if (read_sink_ != nullptr) {
+        read_sink_->push_back("cycle " + std::to_string(now.number) + ": paddr " +
+                              hex(now.in.paddr) + " expected " + hex(expected.prdata & mask) +
+                              " seen " + hex(seen.prdata & mask));
+      } else {
+        mismatch("prdata (paddr " + hex(now.in.paddr) + ")", expected.prdata & mask,
+                 seen.prdata & mask, true);
+      }
     }
   }
   if (read_done) check_walk_results(now);
@@ -247,10 +255,22 @@ void Env::compare(const Cycle& now) {
   }
 }
 
-// SNAP_VALID and SNAP_CRC while the walk may still run, checked by
-// check_walk_results() instead
-ApbRelax Env::relax(const Cycle& now) const {
+// Statistics the specification does not fix in this cycle, and SNAP_VALID
+// and SNAP_CRC while the walk may still run, checked by check_walk_results()
+// instead
+ApbRelax Env::relax(const Cycle& now) {
   ApbRelax loose;
+  const uint32_t word = now.in.paddr & 0xFFCu;
+  const bool stat_read = now.in.psel && now.in.penable && !now.in.pwrite && now.seen.pready &&
+                         (word == TIC_REG_WINDOW_COUNT || stat_register(word));
+  if (stat_read && model.read_checked()) {
+    ++checked_stat_reads_;
+  } else if (stat_read) {
+    // Undefined bits still read as zero
+    ++unchecked_stat_reads_;
+    loose.prdata_mask = ~tic::stat_defined_bits(word);
+    return loose;
+  }
   if (!model.snapshot_in_flight()) return loose;
   const uint32_t addr = now.in.paddr & 0xFFCu;
   if (addr == TIC_REG_STATUS && model.snapshot_age() != 0) {
@@ -292,6 +312,13 @@ void Env::follow_walk(Cycle& now) {
     }
   }
   model.follow_port(busy);
+  now.expected = model.eval(now.in);
+}
+
+// A STAT_P or STAT_R read completes when the design's lane RAM port is free
+void Env::follow_stat_port(Cycle& now) {
+  if (!model.stat_port_bounded()) return;
+  model.follow_stat_port(!now.seen.pready);
   now.expected = model.eval(now.in);
 }
 

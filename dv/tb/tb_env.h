@@ -99,6 +99,12 @@ class Env {
 
   uint64_t compared_cycles() const { return compared_cycles_; }
 
+  // While a sink is set, PRDATA mismatches are listed there instead of
+  // failing at once, so one readback can report every wrong register
+  void collect_reads(std::vector<std::string>* sink) { read_sink_ = sink; }
+  uint64_t checked_stat_reads() const { return checked_stat_reads_; }
+  uint64_t unchecked_stat_reads() const { return unchecked_stat_reads_; }
+
  private:
   struct Entry {
     int id;
@@ -108,8 +114,9 @@ class Env {
   void drive();
   void sample(tic::PortOut& seen) const;
   void compare(const Cycle& cycle);
-  ApbRelax relax(const Cycle& cycle) const;
+  ApbRelax relax(const Cycle& cycle);
   void follow_walk(Cycle& cycle);
+  void follow_stat_port(Cycle& cycle);
   void narrow_walk(const Cycle& cycle, int earliest, int latest, const std::string& what);
   void check_walk_results(const Cycle& cycle);
   void track_snapshot(const Cycle& cycle);
@@ -127,6 +134,9 @@ class Env {
   uint64_t low_run_ = 0;
   uint64_t compared_cycles_ = 0;
   uint64_t snapshot_done_ = 0;
+  std::vector<std::string>* read_sink_ = nullptr;
+  uint64_t checked_stat_reads_ = 0;
+  uint64_t unchecked_stat_reads_ = 0;
 
   // Start of the design's snapshot walk, counted from the SNAPSHOT cycle and
   // narrowed by every bounded cycle the design shows

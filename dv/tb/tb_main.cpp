@@ -27,6 +27,12 @@ const std::vector<TestEntry>& test_table() {
       {"snapshot_restore", test_snapshot_restore},
       {"irq", test_irq},
       {"random_apb", test_random_apb},
+      {"stats_basic", test_stats_basic},
+      {"stats_tdd", test_stats_tdd},
+      {"stats_valid", test_stats_valid},
+      {"stats_clip", test_stats_clip},
+      {"stats_reset", test_stats_reset},
+      {"stats_modes", test_stats_modes},
   };
   return table;
 }

@@ -180,8 +180,14 @@ bool coef_register(uint32_t addr, bool* active, tic::CoefKind* kind, int* lane) 
   return false;
 }
 
+bool stat_register(uint32_t addr) {
+  const uint32_t word = addr & 0xFFCu;
+  return word >= kStatFirst && word <= kStatLast;
+}
+
 bool mapped(uint32_t addr) {
-  return find_register(addr) != nullptr || coef_register(addr, nullptr, nullptr, nullptr);
+  return find_register(addr) != nullptr || coef_register(addr, nullptr, nullptr, nullptr) ||
+         stat_register(addr);
 }
 
 uint32_t coef_addr(bool active, tic::CoefKind kind, int lane) {

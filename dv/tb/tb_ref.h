@@ -52,6 +52,12 @@ const std::vector<Register>& control_registers();
 const Register* find_register(uint32_t addr);
 bool coef_register(uint32_t addr, bool* active, tic::CoefKind* kind, int* lane);
 bool mapped(uint32_t addr);
+
+// Statistics window, STAT_P_LOW[0] to STAT_CONC_SQ_HIGH
+constexpr uint32_t kStatFirst = 0x400u;
+constexpr uint32_t kStatLast = 0x554u;
+constexpr int kStatWords = static_cast<int>((kStatLast - kStatFirst) / 4u + 1u);
+bool stat_register(uint32_t addr);
 uint32_t coef_addr(bool active, tic::CoefKind kind, int lane);
 
 }  // namespace tb

@@ -102,7 +102,7 @@ void test_reg_reset_access(Bench& bench) {
     host.refused_write(addr | byte, static_cast<uint32_t>(env.uniform(0, 0xFFFFFFFFu)),
                        static_cast<uint32_t>(env.uniform(0, 15)));
   }
-  if (unmapped != 1024 - 29 - 96)
+  if (unmapped != 1024 - 29 - 96 - kStatWords)
     fail("register map walk counted " + std::to_string(unmapped) + " unmapped words");
   expect_unchanged(host, before, "an access to an unmapped address");
 

@@ -1,0 +1,328 @@
+// Capture and calibration statistics, stepped per input word
+
+#include "tic_stats_model.h"
+
+#include <algorithm>
+#include <limits>
+
+#include "tic_arith.h"
+
+namespace tic {
+
+namespace {
+
+constexpr uint64_t kUnknown = std::numeric_limits<uint64_t>::max();
+constexpr uint32_t kCandidateMask = 0x1Fu;
+constexpr int32_t kRawMin = -2048;
+constexpr int32_t kRawMax = 2047;
+constexpr uint32_t kLogWindowsMin = 12;
+constexpr uint32_t kLogWindowsMax = 16;
+
+// A candidate this close to the edge that leaves TRACK may or may not have
+// stepped the LFSR in the design
+constexpr uint64_t kScheduleMargin = 12;
+
+uint32_t field(uint64_t value, int bits) {
+  return static_cast<uint32_t>(value & ((uint64_t{1} << bits) - 1u));
+}
+
+}  // namespace
+
+uint32_t capture_lfsr_step(uint32_t state) {
+  const uint32_t feedback = ((state >> 22) ^ (state >> 17)) & 1u;
+  return ((state << 1) | feedback) & ((1u << kCaptureLfsrBits) - 1u);
+}
+
+int32_t tap_sample(int32_t y) {
+  return std::max(static_cast<int32_t>(shift_right(y, 1)), -kTapLimit);
+}
+
+int32_t window_level(uint32_t qual_level) {
+  return std::min(static_cast<int32_t>(2 * (qual_level & 0xFFFu)), kTapLimit);
+}
+
+int32_t level_saturate(int32_t s, int32_t level) {
+  return std::clamp(s, -level, level);
+}
+
+void add_window(StatSums& sums, const WindowSamples& v) {
+  for (int lane = 0; lane < kLanes; ++lane) {
+    const int64_t own = v[lane];
+    sums.power[lane] += static_cast<uint64_t>(own * own);
+    sums.pair[lane] += own * v[lane + 1];
+  }
+  ++sums.windows;
+}
+
+bool stat_register(const StatSums& sums, uint32_t offset, uint32_t* value) {
+  // P and R of lane k, four words per lane
+  if (offset >= kStatPairBase && offset < kStatLaneSumBase) {
+    const uint32_t index = (offset - kStatPairBase) / 4u;
+    const int lane = static_cast<int>(index / 4u);
+    const uint64_t power = sums.power[lane];
+    const int64_t pair = sums.pair[lane];
+    switch (index % 4u) {
+      case 0:
+        *value = static_cast<uint32_t>(power);
+        break;
+      case 1:
+        *value = field(power >> 32, kPowerBits - 32);
+        break;
+      case 2:
+        *value = static_cast<uint32_t>(pair);
+        break;
+      default:
+        *value = static_cast<uint32_t>(
+            static_cast<int32_t>(shift_right(pair, 32)));
+        break;
+    }
+    return true;
+  }
+
+  if (offset >= kStatLaneSumBase && offset < kStatCount) {
+    const int lane = static_cast<int>((offset - kStatLaneSumBase) / 4u);
+    *value = static_cast<uint32_t>(static_cast<int32_t>(sums.lane_sum[lane]));
+    return true;
+  }
+
+  switch (offset) {
+    case kStatCount:
+      *value = field(sums.count, 19);
+      return true;
+    case kStatClip:
+      *value = field(sums.clip, 17);
+      return true;
+    case kStatConcBlocks:
+      *value = field(sums.blocks, 11);
+      return true;
+    case kStatConcSum:
+      *value = static_cast<uint32_t>(static_cast<int32_t>(sums.block_sum));
+      return true;
+    case kStatConcSquareLow:
+      *value = static_cast<uint32_t>(sums.block_square);
+      return true;
+    case kStatConcSquareHigh:
+      *value = field(sums.block_square >> 32, kConcSquareBits - 32);
+      return true;
+    default:
+      return false;
+  }
+}
+
+uint32_t stat_defined_bits(uint32_t offset) {
+  if (offset >= kStatPairBase && offset < kStatLaneSumBase) {
+    return (offset & 0xCu) == 0x4u ? 0xFFu : 0xFFFFFFFFu;
+  }
+  switch (offset) {
+    case kStatCount:
+      return 0x7FFFFu;
+    case kStatClip:
+      return 0x1FFFFu;
+    case kStatConcBlocks:
+      return 0x7FFu;
+    case kStatConcSquareHigh:
+      return 0xFu;
+    default:
+      return 0xFFFFFFFFu;
+  }
+}
+
+void Statistics::reset() { *this = Statistics{}; }
+
+bool Statistics::maps(uint32_t offset) const {
+  uint32_t value = 0;
+  return stat_register(sums_, offset, &value);
+}
+
+uint32_t Statistics::read(uint32_t offset) const {
+  uint32_t value = 0;
+  if (offset == kWindowCountOffset) return sums_.windows;
+  stat_register(sums_, offset, &value);
+  return value;
+}
+
+Statistics::Group Statistics::group_of(uint32_t offset) {
+  if (offset >= kStatLaneSumBase && offset <= kStatCount) return kLaneSums;
+  if (offset >= kStatConcBlocks && offset <= kStatConcSquareHigh) return kConc;
+  return kWindows;
+}
+
+bool Statistics::exact(uint32_t offset, uint64_t since) const {
+  return certain_from_[group_of(offset)] <= since;
+}
+
+bool Statistics::qualified(uint64_t n) const {
+  return word(n - 1).good && word(n).good && word(n + 1).good;
+}
+
+void Statistics::sample_inputs(uint64_t cycle, const Inputs& inputs) {
+  // Receive window and AGC hold-offs, counted in words from the edge
+  if (inputs.rx_window && !rx_before_) rx_left_ = inputs.config.rx_holdoff;
+  const bool rx_held = rx_left_ > 0;
+  if (rx_held) --rx_left_;
+  rx_before_ = inputs.rx_window;
+
+  if (inputs.agc_step) agc_left_ = inputs.config.agc_holdoff;
+  const bool agc_held = agc_left_ > 0;
+  if (agc_held) --agc_left_;
+
+  WordInfo& info = word(cycle);
+  info = WordInfo{};
+  info.good = inputs.adc_valid && inputs.rx_window && !rx_held && !agc_held;
+  for (int lane = 0; lane < kLanes && inputs.adc_valid; ++lane) {
+    const int32_t x =
+        sign_extend(static_cast<uint32_t>(inputs.adc[lane]), kSampleBits);
+    if (x == kRawMin || x == kRawMax) info.clip = true;
+  }
+
+  // The tap of this cycle belongs to the word presented six cycles ago
+  if (cycle >= 6) {
+    WordInfo& tapped = word(cycle - 6);
+    for (int lane = 0; lane < kLanes; ++lane) {
+      tapped.tap[lane] = tap_sample(inputs.out[lane]);
+    }
+  }
+}
+
+// Word n once its tap, the tap of n+1 and the flags of n-1..n+2 are known
+void Statistics::process_word(uint64_t n, const Config& config) {
+  if (!collecting_ || n < first_candidate_) return;
+  const WordInfo& info = word(n);
+  const bool kept_word = qualified(n);
+
+  // Lane means over the first 2^18 qualified words
+  if (kept_word && sums_.count < kLaneSumWords) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+      sums_.lane_sum[lane] += info.tap[lane];
+    }
+    ++sums_.count;
+    settle(kLaneSums, n + kLaneSumDelay);
+  }
+
+  // Concentration detector over the first 2^16 qualified words
+  if (kept_word && conc_words_ < kConcWords) {
+    block_acc_ += info.tap[0] - info.tap[1];
+    ++conc_words_;
+    if (conc_words_ % kConcBlockWords == 0) {
+      const int64_t average = shift_right(block_acc_, kConcBlockShift);
+      sums_.block_sum += average;
+      sums_.block_square += static_cast<uint64_t>(average * average);
+      ++sums_.blocks;
+      block_acc_ = 0;
+      settle(kConc, n + kConcDelay);
+    }
+  }
+
+  if (n != next_candidate_) return;
+
+  // Every candidate steps the schedule, kept or not
+  for (int step = 0; step < kCandidateSteps; ++step) {
+    lfsr_ = capture_lfsr_step(lfsr_);
+  }
+  last_candidate_ = n;
+  next_candidate_ = n + kWindowSpacingMin + (lfsr_ & kCandidateMask);
+  ++candidates_;
+  if (!kept_word || !qualified(n + 1)) return;
+
+  const int32_t level = window_level(config.qual_level);
+  WindowSamples v{};
+  for (int lane = 0; lane < kLanes; ++lane) {
+    v[lane] = level_saturate(info.tap[lane], level);
+  }
+  v[kLanes] = level_saturate(word(n + 1).tap[0], level);
+  if (sums_.windows > 0 && n - last_window_ == kWindowSpacingMin) {
+    ++tight_pairs_;
+  }
+  add_window(sums_, v);
+  if (info.clip || word(n + 1).clip) ++sums_.clip;
+  last_window_ = n;
+  settle(kWindows, n + kWindowDelay);
+
+  if (sums_.windows == target_windows_) {
+    collecting_ = false;
+    ended_ = true;
+    commit_cycle_ = n + kLoopCommitDelay;
+  }
+}
+
+// A group stays unknown until it is cleared
+void Statistics::settle(Group group, uint64_t from) {
+  if (certain_from_[group] != kUnknown) {
+    certain_from_[group] = std::max(certain_from_[group], from);
+  }
+}
+
+void Statistics::clear(uint64_t visible) {
+  sums_ = StatSums{};
+  block_acc_ = 0;
+  conc_words_ = 0;
+  certain_from_.fill(visible);
+}
+
+void Statistics::start(uint64_t cycle, const Config& config, bool certain) {
+  // Sums left by a discard are unknown, so their clear is given a cycle
+  // of slack
+  const bool was_unknown =
+      std::find(certain_from_.begin(), certain_from_.end(), kUnknown) !=
+      certain_from_.end();
+  clear(cycle + (was_unknown ? 2 : 1));
+  if (!certain) schedule_known_ = false;
+  if (!schedule_known_) certain_from_.fill(kUnknown);
+
+  collecting_ = true;
+  ended_ = false;
+  first_candidate_ = cycle + 2;
+  next_candidate_ = first_candidate_;
+  const uint32_t log_windows =
+      std::clamp<uint32_t>(config.log_windows, kLogWindowsMin, kLogWindowsMax);
+  target_windows_ = 1u << log_windows;
+  ++accumulations_;
+}
+
+void Statistics::clock(uint64_t cycle, const Inputs& inputs) {
+  sample_inputs(cycle, inputs);
+  if (cycle >= 7) process_word(cycle - 7, inputs.config);
+
+  // Soft reset: calibration state cleared, LFSR reloaded, and the receive
+  // window taken as low in this cycle
+  if (inputs.soft_reset) {
+    clear(cycle + 1);
+    collecting_ = false;
+    ended_ = false;
+    lfsr_ = kCaptureSeed;
+    schedule_known_ = true;
+    rx_before_ = false;
+    rx_left_ = 0;
+    agc_left_ = 0;
+  }
+
+  // The loop commit, held while the snapshot lock is held. The cycle after
+  // a held commit is not fixed closely enough to predict the next schedule.
+  const bool loop_commit =
+      ended_ && cycle >= commit_cycle_ && !inputs.snap_lock;
+  const bool commit_on_time = cycle == commit_cycle_;
+  if (loop_commit) ended_ = false;
+
+  if (inputs.track_next &&
+      (!inputs.track || inputs.soft_reset || loop_commit)) {
+    start(cycle, inputs.config, !loop_commit || commit_on_time);
+    return;
+  }
+
+  // Leaving TRACK discards the accumulation in progress. Its partial sums
+  // are not specified, and neither is the schedule if a candidate lies near
+  // the edge. The sums of an accumulation that has ended stay as they are.
+  if (inputs.track && !inputs.track_next) {
+    if (collecting_) {
+      if (last_candidate_ + kScheduleMargin > cycle ||
+          next_candidate_ <= cycle + kScheduleMargin) {
+        schedule_known_ = false;
+      }
+      certain_from_.fill(kUnknown);
+    }
+    collecting_ = false;
+    ended_ = false;
+  }
+}
+
+}  // namespace tic

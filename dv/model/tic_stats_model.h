@@ -1,0 +1,206 @@
+// Capture and calibration statistics, stepped per input word
+#ifndef TIC_STATS_MODEL_H
+#define TIC_STATS_MODEL_H
+
+#include <array>
+#include <cstdint>
+
+#include "tic_model.h"
+
+namespace tic {
+
+// Statistics window of the register map
+constexpr uint32_t kStatPairBase = 0x400u;  // P low, P high, R low, R high
+constexpr uint32_t kStatLaneSumBase = 0x500u;
+constexpr uint32_t kStatCount = 0x540u;
+constexpr uint32_t kStatClip = 0x544u;
+constexpr uint32_t kStatConcBlocks = 0x548u;
+constexpr uint32_t kStatConcSum = 0x54Cu;
+constexpr uint32_t kStatConcSquareLow = 0x550u;
+constexpr uint32_t kStatConcSquareHigh = 0x554u;
+constexpr uint32_t kWindowCountOffset = 0x074u;
+
+// Capture schedule
+constexpr int kCaptureLfsrBits = 23;
+constexpr uint32_t kCaptureSeed = 0x5A5A5Au;
+constexpr int kCandidateSteps = 5;
+constexpr uint64_t kWindowSpacingMin = 32;
+constexpr int kWindowSamples = kLanes + 1;
+
+// Statistics widths and limits
+constexpr int32_t kTapLimit = 4095;
+constexpr uint32_t kLaneSumWords = 1u << 18;
+constexpr uint32_t kConcWords = 1u << 16;
+constexpr uint32_t kConcBlockWords = 64;
+constexpr int kConcBlockShift = 7;
+constexpr int kPowerBits = 40;
+constexpr int kPairBits = 41;
+constexpr int kLaneSumBits = 31;
+constexpr int kConcSumBits = 23;
+constexpr int kConcSquareBits = 36;
+
+// Cycles after word n by which a statistic that includes it is certain
+constexpr uint64_t kLaneSumDelay = 8;
+constexpr uint64_t kConcDelay = 40;
+constexpr uint64_t kWindowDelay = 48;
+
+// Commit of the loop engine, counted from the last window
+constexpr uint64_t kLoopCommitDelay = 520;
+
+// One step of the capture LFSR, x^23 + x^18 + 1
+uint32_t capture_lfsr_step(uint32_t state);
+
+// Statistics tap of one output sample, s = max(y >>> 1, -4095)
+int32_t tap_sample(int32_t y);
+
+// Window level L = min(2 * QUAL_LEVEL, 4095) and the saturation to it
+int32_t window_level(uint32_t qual_level);
+int32_t level_saturate(int32_t s, int32_t level);
+
+// Sums of one accumulation
+struct StatSums {
+  std::array<uint64_t, kLanes> power{};    // P, 40 bits
+  std::array<int64_t, kLanes> pair{};      // R, 41 bits signed
+  std::array<int64_t, kLanes> lane_sum{};  // M, 31 bits signed
+  uint32_t count = 0;                      // C
+  uint32_t clip = 0;                       // CL
+  uint32_t blocks = 0;                     // J
+  int64_t block_sum = 0;                   // BS
+  uint64_t block_square = 0;               // BQ
+  uint32_t windows = 0;                    // WINDOW_COUNT
+};
+
+// Products of one kept window, v[0..15] of word n and v[16] of word n+1
+using WindowSamples = std::array<int32_t, kWindowSamples>;
+void add_window(StatSums& sums, const WindowSamples& v);
+
+// Register view of the sums, or false for an offset outside the window
+bool stat_register(const StatSums& sums, uint32_t offset, uint32_t* value);
+
+// Bits that a statistics register defines, sign extension included. The
+// others read as zero.
+uint32_t stat_defined_bits(uint32_t offset);
+
+// Word n is taken in at the edge that ends cycle n+7, once its tap, the tap
+// of word n+1 and the flags of words n-1 to n+2 are known, so STAT_M and
+// STAT_COUNT show it from cycle n+8. The design is bound only by the latest
+// cycle of each statistic, so a register is left unchecked
+//   * from the word that changes it until that bound (8, 40 or 48 cycles);
+//   * after TRACK is left during an accumulation, until the sums are cleared
+//     again, because the last word of a discarded accumulation is open;
+//   * for every later accumulation, until a soft reset or rst_n reloads the
+//     LFSR, when TRACK was left within 12 words of a candidate or the loop's
+//     commit waited for the snapshot lock, because the schedule is then open.
+class Statistics {
+ public:
+  using Lanes = std::array<int32_t, kLanes>;
+
+  // Capture fields of the configuration registers
+  struct Config {
+    uint32_t log_windows = 12;
+    uint32_t qual_level = 1920;
+    uint32_t agc_holdoff = 256;
+    uint32_t rx_holdoff = 256;
+  };
+
+  // One cycle as the calibration side sees it
+  struct Inputs {
+    bool adc_valid = false;
+    Lanes adc{};
+    bool rx_window = false;
+    bool agc_step = false;
+    Lanes out{};              // output word of this cycle, input word c-6
+    bool track = false;       // TRACK in force in this cycle
+    bool track_next = false;  // TRACK in force after this edge
+    bool soft_reset = false;  // a soft reset acts at this edge
+    bool snap_lock = false;
+    Config config;
+  };
+
+  void reset();
+
+  // The edge at the end of cycle `cycle`
+  void clock(uint64_t cycle, const Inputs& inputs);
+
+  // STAT_* and WINDOW_COUNT as they read in the current cycle
+  bool maps(uint32_t offset) const;
+  uint32_t read(uint32_t offset) const;
+  uint32_t window_count() const { return sums_.windows; }
+
+  // Whether the specification fixes the value of the register at `offset`
+  // in every cycle from `since` up to the current one
+  bool exact(uint32_t offset, uint64_t since) const;
+
+  // Introspection for tests
+  const StatSums& sums() const { return sums_; }
+  bool collecting() const { return collecting_; }
+  bool ended() const { return ended_; }
+  uint64_t first_candidate() const { return first_candidate_; }
+  uint64_t last_candidate() const { return last_candidate_; }
+  uint64_t next_candidate() const { return next_candidate_; }
+  uint64_t last_window() const { return last_window_; }
+  uint32_t target_windows() const { return target_windows_; }
+  uint32_t lfsr() const { return lfsr_; }
+  uint64_t candidates() const { return candidates_; }
+  uint64_t tight_pairs() const { return tight_pairs_; }
+  uint64_t accumulations() const { return accumulations_; }
+
+ private:
+  // What the capture side knows of one input word
+  struct WordInfo {
+    bool good = false;
+    bool clip = false;
+    Lanes tap{};
+  };
+  static constexpr int kHistory = 16;
+
+  // Register groups that change together
+  enum Group { kLaneSums, kConc, kWindows, kGroups };
+
+  WordInfo& word(uint64_t n) { return words_[n % kHistory]; }
+  const WordInfo& word(uint64_t n) const { return words_[n % kHistory]; }
+  bool qualified(uint64_t n) const;
+  void sample_inputs(uint64_t cycle, const Inputs& inputs);
+  void process_word(uint64_t n, const Config& config);
+  void settle(Group group, uint64_t from);
+  void clear(uint64_t visible);
+  void start(uint64_t cycle, const Config& config, bool certain);
+  static Group group_of(uint32_t offset);
+
+  std::array<WordInfo, kHistory> words_{};
+
+  // Hold-off counters and the receive window of the cycle before
+  bool rx_before_ = false;
+  uint32_t rx_left_ = 0;
+  uint32_t agc_left_ = 0;
+
+  // Schedule
+  uint32_t lfsr_ = kCaptureSeed;
+  bool schedule_known_ = true;
+  bool collecting_ = false;
+  bool ended_ = false;
+  uint64_t first_candidate_ = 0;
+  uint64_t next_candidate_ = 0;
+  uint64_t last_candidate_ = 0;
+  uint64_t last_window_ = 0;
+  uint64_t commit_cycle_ = 0;
+  uint32_t target_windows_ = 0;
+
+  // Sums and the partial concentration block
+  StatSums sums_;
+  int64_t block_acc_ = 0;
+  uint32_t conc_words_ = 0;
+
+  // First cycle from which each group is certain, UINT64_MAX when unknown
+  std::array<uint64_t, kGroups> certain_from_{};
+
+  // Counters for tests
+  uint64_t candidates_ = 0;
+  uint64_t tight_pairs_ = 0;
+  uint64_t accumulations_ = 0;
+  bool previous_kept_ = false;
+};
+
+}  // namespace tic
+
+#endif  // TIC_STATS_MODEL_H

@@ -1,0 +1,576 @@
+// Calibration statistics tests
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "tb_bench.h"
+#include "tic_regs.h"
+#include "tic_stats_model.h"
+
+namespace tb {
+
+namespace {
+
+constexpr double kTwoPi = 6.283185307179586;
+constexpr uint32_t kModeMask = TIC_STATUS_MODE_MASK;
+constexpr unsigned kModesAway[3] = {TIC_MODE_FREEZE, TIC_MODE_BYPASS, TIC_MODE_FOREGROUND};
+
+// A STAT_P or STAT_R read in an accumulation waits for at most one window,
+// since windows are accumulated in 32 port cycles and start 32 to 63 words
+// apart. The loop engine's pass after the last window has no stated bound
+// beyond the commit delay.
+constexpr int kPairWaitsInAccumulation = 64;
+constexpr int kPairWaitsAfterAccumulation = 600;
+
+// Input words of the statistics tests: a tone with a little noise, and the
+// disturbances a test switches on while an accumulation runs
+class StatSource {
+ public:
+  explicit StatSource(Bench& bench) : env_(bench.env) {
+    bench.adc.enabled = false;
+    id_ = env_.add_driver([this](Env&) { next(); });
+    retune();
+  }
+  ~StatSource() { env_.remove(id_); }
+  StatSource(const StatSource&) = delete;
+  StatSource& operator=(const StatSource&) = delete;
+
+  // A new tone, below the clip codes with its noise and DC
+  void retune() {
+    amplitude_ = 2047.0 * std::uniform_real_distribution<double>(0.05, 0.94)(env_.rng);
+    frequency_ = std::uniform_real_distribution<double>(0.01, 0.49)(env_.rng);
+    phase_ = kTwoPi * std::uniform_real_distribution<double>(0.0, 1.0)(env_.rng);
+    dc_ = static_cast<double>(env_.uniform_signed(-40, 40));
+  }
+
+  // Receive window held low until the configuration is written
+  bool radio_on = false;
+
+  // Disturbances, each a chance per cycle while `disturb` is set
+  bool disturb = false;
+  double drop_rate = 0.0;  // adc_valid low for 1..3 cycles
+  double rx_gap_rate = 0.0;
+  uint64_t rx_gap_max = 2000;
+  double agc_rate = 0.0;
+  double clip_rate = 0.0;  // a burst of raw clip codes
+  uint64_t clip_max = 40;
+
+  uint64_t drops = 0;
+  uint64_t rx_gaps = 0;
+  uint64_t agc_steps = 0;
+  uint64_t clip_bursts = 0;
+
+ private:
+  void next() {
+    tic::PortIn& in = env_.in;
+    if (disturb) start_disturbances();
+
+    bool valid = true;
+    if (drop_left_ > 0) {
+      --drop_left_;
+      valid = false;
+    }
+    in.adc_valid = valid;
+    in.rx_window = radio_on && rx_gap_left_ == 0;
+    if (rx_gap_left_ > 0) --rx_gap_left_;
+    in.agc_step = agc_now_;
+    agc_now_ = false;
+
+    const bool clipping = clip_left_ > 0;
+    if (clipping) --clip_left_;
+    for (int k = 0; k < tic::kLanes; ++k) {
+      const double m = static_cast<double>(sample_++);
+      double x = dc_ + amplitude_ * std::sin(kTwoPi * frequency_ * m + phase_) +
+                 static_cast<double>(env_.uniform_signed(-6, 6));
+      if (clipping && ((clip_lanes_ >> k) & 1u)) x = (clip_lanes_ >> (16 + k)) & 1u ? 2047 : -2048;
+      const long code = std::clamp(std::lround(x), long{kSampleMin}, long{kSampleMax});
+      in.adc[k] = static_cast<int32_t>(code);
+      if (!valid) in.adc[k] = static_cast<int32_t>(env_.uniform_signed(kSampleMin, kSampleMax));
+    }
+  }
+
+  void start_disturbances() {
+    if (drop_left_ == 0 && env_.chance(drop_rate)) {
+      drop_left_ = env_.uniform(1, 3);
+      ++drops;
+    }
+    if (rx_gap_left_ == 0 && env_.chance(rx_gap_rate)) {
+      rx_gap_left_ = env_.uniform(1, rx_gap_max);
+      ++rx_gaps;
+    }
+    if (env_.chance(agc_rate)) {
+      agc_now_ = true;
+      ++agc_steps;
+    }
+    if (clip_left_ == 0 && env_.chance(clip_rate)) {
+      clip_left_ = env_.uniform(1, clip_max);
+      clip_lanes_ = env_.chance(0.3) ? 0xFFFFu : static_cast<uint32_t>(env_.uniform(1, 0xFFFF));
+      clip_lanes_ |= static_cast<uint32_t>(env_.uniform(0, 0xFFFF)) << 16;
+      ++clip_bursts;
+    }
+  }
+
+  Env& env_;
+  int id_;
+  uint64_t sample_ = 0;
+  double amplitude_ = 0.0;
+  double frequency_ = 0.0;
+  double phase_ = 0.0;
+  double dc_ = 0.0;
+  uint64_t drop_left_ = 0;
+  uint64_t rx_gap_left_ = 0;
+  bool agc_now_ = false;
+  uint64_t clip_left_ = 0;
+  uint32_t clip_lanes_ = 0;  // lanes in bits 15:0, positive code in bits 31:16
+};
+
+// Last window word of a first accumulation whose every candidate is kept,
+// with the LFSR written out bit by bit from x^23 + x^18 + 1
+uint64_t last_window_from_seed(uint64_t first, uint32_t windows) {
+  std::array<bool, 23> bit{};
+  for (int i = 0; i < 23; ++i) bit[i] = (0x5A5A5Au >> i) & 1u;
+  uint64_t word = first;
+  for (uint32_t window = 1; window < windows; ++window) {
+    for (int step = 0; step < 5; ++step) {
+      const bool feedback = bit[22] != bit[17];
+      for (int i = 22; i > 0; --i) bit[i] = bit[i - 1];
+      bit[0] = feedback;
+    }
+    uint64_t spacing = 32;
+    for (int i = 0; i < 5; ++i) spacing += static_cast<uint64_t>(bit[i]) << i;
+    word += spacing;
+  }
+  return word;
+}
+
+// Every statistics register, WINDOW_COUNT first
+std::vector<uint32_t> stat_addresses() {
+  std::vector<uint32_t> addresses = {TIC_REG_WINDOW_COUNT};
+  for (uint32_t addr = kStatFirst; addr <= kStatLast; addr += 4) addresses.push_back(addr);
+  return addresses;
+}
+
+std::string stat_name(uint32_t addr) {
+  static const char* const pair_names[] = {"STAT_P_LOW", "STAT_P_HIGH", "STAT_R_LOW",
+                                           "STAT_R_HIGH"};
+  static const char* const other_names[] = {"STAT_COUNT",       "STAT_CLIP",
+                                            "STAT_CONC_BLOCKS", "STAT_CONC_SUM",
+                                            "STAT_CONC_SQ_LOW", "STAT_CONC_SQ_HIGH"};
+  if (addr == TIC_REG_WINDOW_COUNT) return "WINDOW_COUNT";
+  if (addr < tic::kStatLaneSumBase) {
+    const uint32_t index = (addr - kStatFirst) / 4u;
+    return std::string(pair_names[index % 4u]) + "[" + std::to_string(index / 4u) + "]";
+  }
+  if (addr < tic::kStatCount) {
+    return "STAT_M[" + std::to_string((addr - tic::kStatLaneSumBase) / 4u) + "]";
+  }
+  return other_names[(addr - tic::kStatCount) / 4u];
+}
+
+// One accumulation after another, with the host's side of each
+class StatsRun {
+ public:
+  explicit StatsRun(Bench& bench_in)
+      : bench(bench_in),
+        env(bench_in.env),
+        host(bench_in.host),
+        apb(bench_in.apb),
+        source(bench_in) {
+    apb.wait_limit = kPairWaitsAfterAccumulation;
+  }
+
+  Bench& bench;
+  Env& env;
+  Host& host;
+  Apb& apb;
+  StatSource source;
+
+  unsigned log_windows = 12;
+  uint32_t qual_level = TIC_RESET_QUAL_LEVEL;
+  uint32_t holdoff = TIC_RESET_HOLDOFF;
+
+  const tic::Statistics& stats() const { return env.model.statistics(); }
+  uint32_t windows_wanted() const { return 1u << log_windows; }
+
+  // Configuration and a fresh coefficient set, written outside TRACK with the
+  // receive window low, so no hold-off runs across a change of HOLDOFF
+  void configure() {
+    source.radio_on = false;
+    env.step(8);
+    host.write(TIC_REG_UPDATE_CFG, log_windows);  // every loop disabled
+    host.write(TIC_REG_QUAL_LEVEL, qual_level);
+    host.write(TIC_REG_HOLDOFF, holdoff);
+    host.set_mode(TIC_MODE_FOREGROUND);
+    tic::CoefSet set;
+    for (int lane = 0; lane < tic::kLanes; ++lane) {
+      set.offset[lane] = static_cast<int32_t>(env.uniform_signed(-2048, 2047));
+      set.gain[lane] = static_cast<int32_t>(env.uniform_signed(-1966, 1966));
+      set.skew[lane] = static_cast<int32_t>(env.uniform_signed(-1500, 1500));
+    }
+    host.load_shadow(set);
+    host.command(TIC_CMD_COMMIT);
+    env.step(8);
+    host.set_mode(TIC_MODE_FREEZE);
+    source.radio_on = true;
+  }
+
+  // Returns the cycle in which MODE_REQ was written
+  uint64_t enter_track() {
+    const ApbResult result = host.set_mode(TIC_MODE_TRACK);
+    if (!stats().collecting()) fail("no accumulation started on entering TRACK");
+    return result.done;
+  }
+
+  // A random statistics read now and then, exact or not as the model says
+  void poke() {
+    if (!env.chance(0.002)) return;
+    const std::vector<uint32_t> addresses = stat_addresses();
+    const uint32_t addr = addresses[env.uniform(0, addresses.size() - 1)];
+    const bool collecting = stats().collecting();
+    const ApbResult result = apb.read(addr);
+    if (collecting && stats().collecting() && addr >= kStatFirst && addr < tic::kStatLaneSumBase &&
+        result.waits > kPairWaitsInAccumulation) {
+      fail("cycle " + std::to_string(result.done) + ": " + stat_name(addr) + " read waited " +
+           std::to_string(result.waits) + " cycles in an accumulation");
+    }
+  }
+
+  // Steps until the model has counted `windows` windows of this accumulation
+  void run_until_windows(uint32_t windows) {
+    const uint64_t accumulation = stats().accumulations();
+    while (stats().collecting() && stats().sums().windows < windows) {
+      env.step();
+      poke();
+    }
+    if (stats().accumulations() != accumulation) fail("accumulation restarted unexpectedly");
+  }
+
+  // Runs the accumulation to its end under the snapshot lock, so the loop
+  // commit waits and the next accumulation does not clear the sums. The
+  // lock is taken at a random point, at the latest a few windows before the
+  // end.
+  void finish_accumulation() {
+    const uint32_t before_end = static_cast<uint32_t>(env.uniform(4, 32));
+    const uint32_t lock_at = env.chance(0.3) ? 0 : windows_wanted() - before_end;
+    run_until_windows(lock_at);
+    if (!stats().collecting()) fail("accumulation ended before the snapshot lock was taken");
+    host.command(TIC_CMD_SNAPSHOT);
+    run_until_windows(windows_wanted());
+    if (!stats().ended()) {
+      fail("accumulation did not end (mode " + std::to_string(env.model.mode()) + ")");
+    }
+    source.disturb = false;
+  }
+
+  // Reads every statistics register once the last window has settled and
+  // compares it with the model, listing every register that differs
+  std::vector<uint32_t> read_back(const std::string& what) {
+    const uint64_t settled = stats().last_window() + tic::kWindowDelay + 1;
+    if (env.cycle() < settled) env.step(settled - env.cycle());
+
+    std::vector<uint32_t> addresses = stat_addresses();
+    std::shuffle(addresses.begin() + 1, addresses.end(), env.rng);
+    std::vector<std::string> wrong;
+    std::vector<uint32_t> values(tic::kStatConcSquareHigh + 4, 0);
+    const uint64_t unchecked = env.unchecked_stat_reads();
+    env.collect_reads(&wrong);
+    for (const uint32_t addr : addresses) {
+      const ApbResult result = apb.read(addr);
+      if (result.error) wrong.push_back(stat_name(addr) + " failed with PSLVERR");
+      values[addr] = result.data;
+    }
+    env.collect_reads(nullptr);
+    if (env.unchecked_stat_reads() != unchecked) {
+      fail(what + ": the model did not fix every statistic " +
+           std::to_string(env.cycle() - stats().last_window()) + " cycles after the last window");
+    }
+    if (!wrong.empty()) {
+      std::string list;
+      for (size_t i = 0; i < wrong.size(); ++i) list += "\n  " + wrong[i];
+      fail(what + ": " + std::to_string(wrong.size()) + " of " + std::to_string(addresses.size()) +
+           " statistics registers differ from the model:" + list);
+    }
+    check_bounds(values, what);
+    ++readbacks;
+    return values;
+  }
+
+  // Relations the read values must satisfy whatever the model says
+  void check_bounds(const std::vector<uint32_t>& values, const std::string& what) const {
+    auto wide = [&](uint32_t low_addr) {
+      const uint64_t low = values[low_addr];
+      const uint64_t high = values[low_addr + 4];
+      return static_cast<int64_t>((high << 32) | low);
+    };
+    const uint32_t windows = values[TIC_REG_WINDOW_COUNT];
+    const uint32_t count = values[tic::kStatCount];
+    const uint32_t blocks = values[tic::kStatConcBlocks];
+    const int64_t level = tic::window_level(qual_level);
+    const int64_t block_sum = static_cast<int32_t>(values[tic::kStatConcSum]);
+    const int64_t block_square = wide(tic::kStatConcSquareLow);
+    std::string broken;
+    if (windows != windows_wanted()) broken = "WINDOW_COUNT is not 2^LOG_WINDOWS";
+    if (count < std::min(windows, tic::kLaneSumWords) || count > tic::kLaneSumWords) {
+      broken = "STAT_COUNT out of range";
+    }
+    if (blocks != std::min(count, tic::kConcWords) / tic::kConcBlockWords) {
+      broken = "STAT_CONC_BLOCKS is not C / 64";
+    }
+    if (values[tic::kStatClip] > windows) broken = "STAT_CLIP above the window count";
+    if (block_sum * block_sum > static_cast<int64_t>(blocks) * block_square) {
+      broken = "BS^2 above J * BQ";
+    }
+    std::array<int64_t, tic::kLanes> power{};
+    for (int lane = 0; lane < tic::kLanes; ++lane) {
+      power[lane] = wide(kStatFirst + 16u * lane);
+      const int64_t mean = static_cast<int32_t>(values[tic::kStatLaneSumBase + 4u * lane]);
+      if (power[lane] > static_cast<int64_t>(windows) * level * level) broken = "P above N * L^2";
+      if (std::llabs(mean) > static_cast<int64_t>(count) * tic::kTapLimit) {
+        broken = "M above C * 4095";
+      }
+    }
+    for (int lane = 0; lane + 1 < tic::kLanes; ++lane) {
+      // Exact in 128 bits, because R^2 reaches 2^80
+      const __int128 pair = wide(kStatFirst + 16u * lane + 8u);
+      if (pair * pair > static_cast<__int128>(power[lane]) * power[lane + 1]) {
+        broken = "R^2 above P[l] * P[l+1]";
+      }
+    }
+    if (!broken.empty()) fail(what + ": " + broken);
+  }
+
+  // Reads one statistics register in the first cycle after a reset, which
+  // must see it cleared
+  void read_after_reset(uint64_t first_cycle, const std::string& what) {
+    const std::vector<uint32_t> addresses = stat_addresses();
+    const uint32_t addr = addresses[env.uniform(0, addresses.size() - 1)];
+    apb.start_at = first_cycle;
+    const uint64_t checked = env.checked_stat_reads();
+    const ApbResult result = apb.read(addr);
+    if (result.setup != first_cycle) {
+      fail(what + ": read set up in cycle " + std::to_string(result.setup) + ", meant for " +
+           std::to_string(first_cycle));
+    }
+    if (result.error || result.data != 0) {
+      fail(what + ": " + stat_name(addr) + " reads " + hex(result.data) +
+           (result.error ? " with PSLVERR" : "") + " in the first cycle after the reset");
+    }
+    if (env.checked_stat_reads() != checked + 1) {
+      fail(what + ": the model did not fix the cleared value");
+    }
+  }
+
+  void report(const std::string& name) const {
+    std::printf("%s: W=%u, %llu accumulations, %llu candidates, %llu kept pairs 32 words apart, "
+                "%llu readbacks, statistics reads %llu checked and %llu not fixed, "
+                "drops %llu, rx gaps %llu, agc steps %llu, clip bursts %llu\n",
+                name.c_str(), log_windows, static_cast<unsigned long long>(stats().accumulations()),
+                static_cast<unsigned long long>(stats().candidates()),
+                static_cast<unsigned long long>(stats().tight_pairs()),
+                static_cast<unsigned long long>(readbacks),
+                static_cast<unsigned long long>(env.checked_stat_reads()),
+                static_cast<unsigned long long>(env.unchecked_stat_reads()),
+                static_cast<unsigned long long>(source.drops),
+                static_cast<unsigned long long>(source.rx_gaps),
+                static_cast<unsigned long long>(source.agc_steps),
+                static_cast<unsigned long long>(source.clip_bursts));
+    std::fflush(stdout);
+  }
+
+  uint64_t readbacks = 0;
+};
+
+unsigned log_windows_option(Bench& bench, unsigned fallback) {
+  const uint64_t value = bench.env.options.number("log_windows", fallback);
+  if (value < 12 || value > 16) fail("+log_windows must be 12..16");
+  return static_cast<unsigned>(value);
+}
+
+uint32_t random_qual_level(Env& env) {
+  switch (env.uniform(0, 3)) {
+    case 0:
+      return TIC_RESET_QUAL_LEVEL;
+    case 1:
+      return 4095;
+    default:
+      return static_cast<uint32_t>(env.uniform(400, 2047));
+  }
+}
+
+}  // namespace
+
+void test_stats_basic(Bench& bench) {
+  StatsRun run(bench);
+  run.log_windows = log_windows_option(bench, 12);
+  run.qual_level = random_qual_level(bench.env);
+  run.holdoff = 0;
+  run.configure();
+  const uint64_t written = run.enter_track();
+  run.finish_accumulation();
+  const std::vector<uint32_t> values = run.read_back("end of the accumulation");
+  run.report("stats_basic");
+  if (run.stats().tight_pairs() == 0) {
+    fail("no two kept windows at the minimum spacing of 32 words");
+  }
+
+  // Every word is qualified, so the schedule alone gives C, J and CL
+  const uint64_t first = written + 3;
+  const uint64_t words = last_window_from_seed(first, run.windows_wanted()) - first + 1;
+  const uint32_t count = static_cast<uint32_t>(std::min<uint64_t>(words, tic::kLaneSumWords));
+  const uint32_t blocks = std::min(count, tic::kConcWords) / tic::kConcBlockWords;
+  if (values[tic::kStatCount] != count || values[tic::kStatConcBlocks] != blocks ||
+      values[tic::kStatClip] != 0) {
+    fail("C, J and CL read " + std::to_string(values[tic::kStatCount]) + ", " +
+         std::to_string(values[tic::kStatConcBlocks]) + " and " +
+         std::to_string(values[tic::kStatClip]) + ", the schedule from the LFSR seed gives " +
+         std::to_string(count) + ", " + std::to_string(blocks) + " and 0");
+  }
+}
+
+void test_stats_tdd(Bench& bench) {
+  Env& env = bench.env;
+  StatsRun run(bench);
+  run.log_windows = log_windows_option(bench, 12);
+  run.qual_level = random_qual_level(env);
+  const bool zero = env.options.number("holdoff", 1) == 0;
+  const uint32_t agc = zero ? 0 : static_cast<uint32_t>(env.uniform(1, 600));
+  const uint32_t rx = zero ? 0 : static_cast<uint32_t>(env.uniform(1, 600));
+  run.holdoff = (rx << TIC_HOLDOFF_RX_LSB) | (agc << TIC_HOLDOFF_AGC_LSB);
+  run.configure();
+  run.source.rx_gap_rate = 1.0 / 4000;
+  run.source.agc_rate = 1.0 / 3000;
+  run.enter_track();
+  run.source.disturb = true;
+  run.finish_accumulation();
+  run.read_back("end of an accumulation with receive gaps and AGC steps");
+  run.report("stats_tdd");
+  if (run.source.rx_gaps == 0 || run.source.agc_steps == 0) {
+    fail("no receive gap or AGC step in the accumulation");
+  }
+}
+
+void test_stats_valid(Bench& bench) {
+  StatsRun run(bench);
+  run.log_windows = log_windows_option(bench, 12);
+  run.qual_level = random_qual_level(bench.env);
+  run.holdoff = 0;
+  run.configure();
+  run.source.drop_rate = 1.0 / 400;
+  run.enter_track();
+  run.source.disturb = true;
+  run.finish_accumulation();
+  run.read_back("end of an accumulation with adc_valid drops");
+  run.report("stats_valid");
+  if (run.source.drops == 0) fail("no adc_valid drop in the accumulation");
+}
+
+void test_stats_clip(Bench& bench) {
+  StatsRun run(bench);
+  run.log_windows = log_windows_option(bench, 12);
+  run.qual_level = random_qual_level(bench.env);
+  run.holdoff = 0;
+  run.configure();
+  run.source.clip_rate = 1.0 / 2500;
+  run.enter_track();
+  run.source.disturb = true;
+  run.finish_accumulation();
+  run.read_back("end of an accumulation with clipping bursts");
+  run.report("stats_clip");
+  if (run.stats().sums().clip == 0) fail("no kept window held a raw clip code");
+}
+
+void test_stats_reset(Bench& bench) {
+  Env& env = bench.env;
+  Apb& apb = bench.apb;
+  StatsRun run(bench);
+  run.log_windows = log_windows_option(bench, 12);
+  run.qual_level = random_qual_level(env);
+  run.configure();
+
+  for (int round = 0; round < 4; ++round) {
+    if (run.env.model.mode() != TIC_MODE_TRACK) run.enter_track();
+    run.run_until_windows(static_cast<uint32_t>(env.uniform(1, run.windows_wanted() / 2)));
+
+    if (round % 2 == 0) {
+      // Soft reset in TRACK: a new accumulation from the cycle it acts
+      apb.gap_max = 0;
+      const ApbResult soft = bench.host.command(TIC_CMD_SOFT_RESET);
+      apb.gap_max = 3;
+      run.read_after_reset(soft.done + 1, "soft reset in TRACK");
+      if (!run.stats().collecting()) fail("no accumulation after a soft reset in TRACK");
+    } else {
+      // rst_n: everything back to reset values, FREEZE included
+      const uint64_t first = env.cycle() + env.uniform(1, 30);
+      const uint64_t length = env.uniform(8, 16);
+      env.schedule_reset(first, length);
+      run.read_after_reset(first + length, "rst_n");
+      if ((bench.host.status() & kModeMask) != TIC_MODE_FREEZE) {
+        fail("mode in force is not FREEZE after rst_n");
+      }
+      run.configure();
+    }
+  }
+
+  if (run.env.model.mode() != TIC_MODE_TRACK) run.enter_track();
+  run.finish_accumulation();
+  run.read_back("end of a full accumulation after the resets");
+  run.report("stats_reset");
+}
+
+void test_stats_modes(Bench& bench) {
+  Env& env = bench.env;
+  Host& host = bench.host;
+  StatsRun run(bench);
+  run.log_windows = log_windows_option(bench, 12);
+  run.qual_level = random_qual_level(env);
+  run.configure();
+
+  for (int round = 0; round < 5; ++round) {
+    run.enter_track();
+    run.run_until_windows(static_cast<uint32_t>(env.uniform(1, run.windows_wanted() * 3 / 4)));
+
+    // Leave TRACK half-way between two candidates, so the schedule is known
+    const uint64_t candidate = run.stats().last_candidate();
+    while (run.stats().last_candidate() == candidate) env.step();
+    const uint64_t edge = run.stats().last_candidate() + tic::kWindowSpacingMin / 2;
+    if (env.cycle() + 2 > edge - 2) fail("test too late to place the mode change");
+    bench.apb.start_at = edge - 2;
+    const unsigned away = kModesAway[env.uniform(0, 2)];
+    host.set_mode(away);
+    if (run.stats().collecting()) fail("accumulation still in progress outside TRACK");
+
+    // Outside TRACK: new coefficients, a soft reset whose clear is exact,
+    // unchecked reads of the discarded sums
+    if (away == TIC_MODE_FOREGROUND && env.chance(0.7)) {
+      tic::CoefSet set;
+      for (int lane = 0; lane < tic::kLanes; ++lane) {
+        set.offset[lane] = static_cast<int32_t>(env.uniform_signed(-2048, 2047));
+        set.gain[lane] = static_cast<int32_t>(env.uniform_signed(-1966, 1966));
+      }
+      host.load_shadow(set);
+      host.command(TIC_CMD_COMMIT);
+    }
+    if (env.chance(0.4)) {
+      bench.apb.gap_max = 0;
+      const ApbResult soft = host.command(TIC_CMD_SOFT_RESET);
+      bench.apb.gap_max = 3;
+      run.read_after_reset(soft.done + 1, "soft reset outside TRACK");
+    }
+    const uint64_t away_until = env.cycle() + env.uniform(100, 20'000);
+    while (env.cycle() < away_until) {
+      env.step();
+      run.poke();
+    }
+    if (env.chance(0.5)) run.source.retune();
+  }
+
+  run.enter_track();
+  run.finish_accumulation();
+  run.read_back("end of a full accumulation after leaving and re-entering TRACK");
+  run.report("stats_modes");
+}
+
+}  // namespace tb
