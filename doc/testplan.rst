@@ -47,7 +47,8 @@ Correction path
        specified neighbour values in the differentiator
    * - ``rst_mid_traffic``
      - ``rst_n`` in mid-traffic and mid-transfer, everything back to its reset
-       value, an APB access in the first cycle after reset with no wait state
+       value, an APB access in the first cycle after reset with its usual
+       timing
    * - ``stream``
      - File-driven run used by the oracle spur tests
    * - oracle (``dv/pymodel/oracle.py``)
@@ -68,7 +69,8 @@ Registers, modes and resets
      - What it shows
    * - ``reg_reset_access``
      - Reset value and access type of every register against the register
-       header, unmapped addresses, reserved bits
+       header, unmapped addresses, the read-only statistics window, reserved
+       bits
    * - ``reg_pstrb``
      - Partial writes to read-write and coefficient registers, including a
        shadow write during a CRC walk

@@ -30,7 +30,8 @@ struct Model::State {
   CalibrationStatus calibration;
   Statistics statistics;
   uint64_t cycle = 0;
-  int port_choice = -1;  // the design's port state in a bounded cycle
+  int port_choice = -1;   // the design's port state in a bounded cycle
+  int previous_age = 0;   // snapshot_age() of the cycle before
 
   // Access phase in progress and the lane RAM port as the design shows it
   bool access_open = false;
@@ -45,6 +46,7 @@ struct Model::State {
     statistics.reset();
     calibration = CalibrationStatus{};
     calibration.statistics = &statistics;
+    previous_age = 0;
     access_open = false;
   }
 
@@ -60,18 +62,17 @@ struct Model::State {
   }
 
   RegisterFile::Access decode() const {
-    bool port_busy = sequencer.bank_port_busy();
-    if (port_choice >= 0 && sequencer.bank_port_bounded()) {
-      port_busy = port_choice != 0;
-    }
-    RegisterFile::Access access =
-        registers.decode(in, sequencer, bank, calibration, port_busy);
+    RegisterFile::Port port;
+    port.busy = sequencer.bank_port_busy();
+    port.bounded = sequencer.bank_port_bounded();
+    port.choice = port_choice;
 
-    // STAT_P and STAT_R go through the lane RAM's only port
-    if (stat_pair_read() && (!stat_pair_bounded() || stat_port_choice > 0)) {
-      access = RegisterFile::Access{};
-    }
-    return access;
+    // A STAT_P or STAT_R read waits two cycles and then for the lane RAM
+    // port, and takes its data again in every cycle it is held
+    const bool stat_pair_held =
+        stat_pair_read() && (!stat_pair_bounded() || stat_port_choice > 0);
+    return registers.decode(in, sequencer, bank, calibration, port,
+                            stat_pair_held);
   }
 
   Statistics::Config capture_config() const {
@@ -125,6 +126,7 @@ void Model::tick() {
   ++s.cycle;
   s.port_choice = -1;
   s.stat_port_choice = -1;
+  s.previous_age = s.sequencer.snapshot_age();
   const bool clean = access.ready && !access.error;
 
   const bool in_access = s.in.psel && s.in.penable;
@@ -181,8 +183,12 @@ bool Model::port_bounded() const {
 }
 
 bool Model::port_access() const {
-  const RegisterFile::Access access = state_->decode();
-  return access.port_wait;
+  return state_->in.rst_n && state_->decode().port_question;
+}
+
+int Model::port_age() const {
+  const State& s = *state_;
+  return s.in.pwrite ? s.sequencer.snapshot_age() : s.previous_age;
 }
 
 void Model::follow_port(bool busy) { state_->port_choice = busy ? 1 : 0; }
@@ -190,8 +196,9 @@ void Model::follow_port(bool busy) { state_->port_choice = busy ? 1 : 0; }
 const Statistics& Model::statistics() const { return state_->statistics; }
 
 // A statistics read is checked only if its register has been settled since
-// the access phase began, because the design may sample it in any cycle of
-// the transfer
+// the access phase began. A STAT_P or STAT_R read returns the sums as they
+// stood when the lane RAM word was read, which is not tied to one cycle of
+// the transfer, so we take the whole access phase for every register.
 bool Model::read_checked() const {
   const State& s = *state_;
   const uint32_t offset = s.in.paddr & kAddressMask;

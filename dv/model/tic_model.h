@@ -51,34 +51,38 @@ class Statistics;
 //   * Transfers that wait on the bank's read port (SHADOW and ACTIVE reads,
 //     and SHADOW writes with exactly one of PSTRB[1:0] high) are held
 //     exactly from a+4 to a+48. From a+1 to a+3 and from a+49 to a+51 the
-//     design may hold or complete them, and port_bounded() is true. The data
-//     and PSLVERR of such a transfer are exact once it completes.
+//     design may hold or let them through, and port_bounded() is true. A
+//     write shows the choice in the same cycle. A read takes its data in the
+//     first cycle the port lets it and completes in the next, so it shows
+//     the choice one cycle later. The data and PSLVERR of such a transfer
+//     are exact once it completes.
 //   * A RELEASE or soft reset that acts during the walk leaves the rest of
 //     the walk bounded, because the specification does not say whether the
 //     walk stops.
-// In a bounded cycle the testbench passes the design's choice to
-// follow_port(), so that a write completes in the model when it does in the
-// design, and checks that the choices form one walk. snapshot_in_flight() is
-// true from a+1 to a+51, and snapshot_age() counts those cycles from 1 while
-// the walk is not abandoned. STATUS.SNAP_LOCK (from a+2), RELEASE, the
-// restore check (its reads are held exactly from a+1 to a+48) and its commit
-// are exact.
+// The testbench passes the design's choice to follow_port(), so that a
+// transfer completes in the model when it does in the design, and checks
+// that the choices form one walk. snapshot_in_flight() is true from a+1 to
+// a+51, and snapshot_age() counts those cycles from 1 while the walk is not
+// abandoned. STATUS.SNAP_LOCK (from a+2), RELEASE, the restore check (its
+// reads are held exactly from a+1 to a+48) and its commit are exact.
 //
 // The capture side and the statistics are modelled, the loop engine is not.
-// HEALTH_*, UPDATE_COUNT, GEAR, STATUS.UPDATE_BUSY and the calibration IRQ
-// bits keep their reset values, and the loop's commit window and bank
-// writes are not made. After the last window of an accumulation, the
-// statistics and the correction path therefore stay exact only while the
-// loop's commit waits for the snapshot lock.
+// In the model it never reads the bank, HEALTH_*, UPDATE_COUNT, GEAR,
+// STATUS.UPDATE_BUSY and the calibration IRQ bits keep their reset values,
+// and the loop's commit window and bank writes are not made. After the last
+// window of an accumulation, the statistics and the correction path
+// therefore stay exact only while the loop's commit waits for the snapshot
+// lock.
 //
 // The statistics registers and WINDOW_COUNT are exact only once the words
 // that change them have settled, so read_checked() tells whether the data of
-// the read completing in this cycle is fixed. A STAT_P or STAT_R read waits
-// at least two cycles and then for the lane RAM port, whose arbitration is
-// bounded, not fixed. stat_port_bounded() is true while such a read may
-// complete, and follow_stat_port() makes the model take the design's choice
-// until the next tick(). The model's own choice completes it after exactly
-// two wait states.
+// the read completing in this cycle is fixed. Like every read, a statistics
+// read takes its data one cycle before it completes. A STAT_P or STAT_R read
+// waits at least two cycles and then for the lane RAM port, whose
+// arbitration is bounded, not fixed. stat_port_bounded() is true while such
+// a read may complete, and follow_stat_port() makes the model take the
+// design's choice until the next tick(). The model's own choice completes it
+// after exactly two wait states.
 class Model {
  public:
   Model();
@@ -104,11 +108,14 @@ class Model {
   int snapshot_age() const;
 
   // The bank's read port in a bounded cycle. port_access() tells whether the
-  // transfer last given to eval() waits on nothing but the port, and
-  // follow_port() makes the model take the design's port state until the
+  // outputs for the transfer last given to eval() depend on the port state
+  // of a bounded cycle, which is this cycle for a write and the cycle before
+  // for a read. port_age() gives snapshot_age() of that cycle, and
+  // follow_port() makes the model take the design's state of it until the
   // next tick(). Call eval() again for the outputs with that state.
   bool port_bounded() const;
   bool port_access() const;
+  int port_age() const;
   void follow_port(bool busy);
 
   // Statistics registers

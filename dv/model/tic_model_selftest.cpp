@@ -294,9 +294,22 @@ void test_reset_values() {
     check_equal(t.rdata, e.value, "reset value");
   }
   for (uint32_t addr : {0x03Cu, 0x06Cu, 0x07Cu, 0x0FCu, 0x1C0u, 0x2C0u,
-                        0xFFCu}) {
+                        0x558u, 0x5FCu, 0xFFCu}) {
     const Transfer t = bench.read(addr);
     check(t.error && t.rdata == 0, "unmapped read fails with zero data");
+  }
+
+  // Reads take one wait state, writes none
+  const uint64_t read_setup = bench.now();
+  check_equal(bench.read(0x000).done, read_setup + 2, "read wait state");
+  const uint64_t write_setup = bench.now();
+  check_equal(bench.write(0x014, 0).done, write_setup + 1, "write wait state");
+
+  // Statistics window: read-only, cleared by the reset
+  for (uint32_t addr : {0x400u, 0x4FCu, 0x500u, 0x53Cu, 0x540u, 0x554u}) {
+    const Transfer t = bench.read(addr);
+    check(!t.error && t.rdata == 0, "STAT_* reads zero without error");
+    check(bench.write(addr, 0).error, "STAT_* write fails");
   }
   check(bench.write(0x000, 0).error, "ID write fails");
   check(bench.write(0x240, 1).error, "ACTIVE write fails");
@@ -376,10 +389,10 @@ void test_commit_and_bypass() {
   for (int i = 0; i < 4; ++i) {
     const Transfer status = bench.read(kStatus);
     const bool busy = status.rdata & (1u << 2);
-    check(busy == (status.done <= second + 4), "COMMIT_BUSY window");
+    check(busy == (status.done - 1 <= second + 4), "COMMIT_BUSY window");
   }
   const Transfer early_offset = bench.read(0x208);
-  check_equal(early_offset.done, second + 10, "bench timing");
+  check_equal(early_offset.done, second + 15, "bench timing");
   check_equal(early_offset.rdata, 0x123, "ACTIVE_OFFSET after commit");
   check_equal(bench.model.active(tic::kSkew, 2), 0x456, "ACTIVE_SKEW");
   bench.idle(20);
@@ -452,11 +465,13 @@ void test_restore_and_snapshot() {
   check_equal(bench.model.active(tic::kOffset, 7), set.offset[7], "restored");
 
   // Snapshot of the restored bank, then RELEASE
+  // The reads take their data in a+4, a+7, ..., so one of them falls on a+52
   const uint64_t s = bench.write(kCmd, 1u << 2).done;
+  bench.idle(2);
   uint64_t valid_from = 0;
   for (int i = 0; i < 60 && valid_from == 0; ++i) {
     const Transfer status = bench.read(kStatus);
-    if (status.rdata & (1u << 5)) valid_from = status.done;
+    if (status.rdata & (1u << 5)) valid_from = status.done - 1;
     check(status.rdata & (1u << 4), "lock shows from a+2");
   }
   check(valid_from >= s + 49 && valid_from <= s + 52,
@@ -470,12 +485,12 @@ void test_restore_and_snapshot() {
               "RELEASE clears lock and SNAP_VALID");
 
   // Soft reset under a fresh lock: shadow reloaded, lock gone, next
-  // transfer without wait state
+  // transfer with its usual timing
   bench.write(kCmd, 1u << 2);
   bench.write(0x100, 77);
   const uint64_t soft = bench.write(kCmd, 1u << 1).done;
   const Transfer after = bench.read(0x100);
-  check_equal(after.done, soft + 2, "read after soft reset not held");
+  check_equal(after.done, soft + 3, "read after soft reset not held");
   check_equal(after.rdata, static_cast<uint32_t>(set.offset[0]),
               "soft reset reloads the shadow");
   check_equal(bench.read(kStatus).rdata, 3, "soft reset clears the lock");
@@ -687,10 +702,14 @@ void test_statistics_constant_word() {
               "STAT_CONC_SUM");
   check_equal(read(0x550), blocks * average * average, "STAT_CONC_SQ_LOW");
 
-  // STAT_P and STAT_R wait two cycles when the lane RAM port is free
+  // STAT_P and STAT_R wait two cycles when the lane RAM port is free, the
+  // other statistics one like every read
   const uint64_t setup = bench.now();
   check_equal(bench.read(0x408).done - setup, 3,
               "STAT_R read with two wait states");
+  const uint64_t lane_sum_setup = bench.now();
+  check_equal(bench.read(0x500).done - lane_sum_setup, 2,
+              "STAT_M read with one wait state");
   check(bench.write(0x400, 1).error, "STAT_P is read-only");
 
   // A soft reset in TRACK clears the sums and restarts the schedule
@@ -705,10 +724,13 @@ void test_statistics_constant_word() {
   check_equal(bench.model.statistics().last_candidate(),
               soft + 3 + 36 + 40 + 49 + 35, "schedule restarts from the seed");
 
-  // Leaving TRACK next to a candidate leaves the sums and the schedule open
-  bench.idle(20);
+  // WINDOW_COUNT is fixed once the last window has settled
   const tic::Statistics& stats = bench.model.statistics();
+  const uint64_t settled = stats.last_window() + tic::kWindowDelay;
+  if (bench.now() < settled) bench.idle(static_cast<int>(settled - bench.now()));
   check(stats.exact(0x074, bench.now()), "WINDOW_COUNT fixed between windows");
+
+  // Leaving TRACK next to a candidate leaves the sums and the schedule open
   const uint64_t next = stats.next_candidate();
   bench.idle(static_cast<int>(next - 2 - bench.now()));
   bench.write(kModeReq, 0);

@@ -42,6 +42,10 @@ int window_lane(uint32_t offset) {
   return static_cast<int>((offset & 0x3Fu) / 4u);
 }
 
+bool in_stat_window(uint32_t offset) {
+  return offset >= TIC_REG_STAT_FIRST && offset <= TIC_REG_STAT_LAST;
+}
+
 }  // namespace
 
 const std::array<RegisterFile::ConfigField, RegisterFile::kConfigRegs>
@@ -70,6 +74,11 @@ void RegisterFile::reset() {
   irq_status_ = 0;
   irq_enable_ = 0;
   irq_ = false;
+  read_pending_ = false;
+  read_taken_ = false;
+  read_bounded_ = false;
+  read_value_ = 0;
+  read_error_ = false;
 }
 
 uint32_t RegisterFile::config(uint32_t offset) const {
@@ -90,6 +99,11 @@ uint32_t RegisterFile::read(uint32_t offset, const Sequencer& sequencer,
                             bool& mapped) const {
   mapped = true;
 
+  // Statistics window, zero while no statistics are attached
+  if (in_stat_window(offset)) {
+    return calibration.statistics ? calibration.statistics->read(offset) : 0;
+  }
+
   // Coefficient windows, sign-extended
   if (in_window(offset, TIC_REG_SHADOW_OFFSET(0))) {
     return static_cast<uint32_t>(bank.shadow(
@@ -102,10 +116,6 @@ uint32_t RegisterFile::read(uint32_t offset, const Sequencer& sequencer,
 
   const int index = config_index(offset);
   if (index >= 0) return config_[index];
-
-  if (calibration.statistics && calibration.statistics->maps(offset)) {
-    return calibration.statistics->read(offset);
-  }
 
   switch (offset) {
     case TIC_REG_ID:
@@ -236,7 +246,8 @@ void RegisterFile::write(uint32_t offset, uint32_t wdata, uint32_t byte_mask,
 
 RegisterFile::Access RegisterFile::decode(
     const PortIn& in, const Sequencer& sequencer, const CoefBank& bank,
-    const CalibrationStatus& calibration, bool port_busy) const {
+    const CalibrationStatus& calibration, const Port& port,
+    bool read_held) const {
   Access access;
   if (!in.rst_n || !in.psel || !in.penable) return access;
 
@@ -244,34 +255,66 @@ RegisterFile::Access RegisterFile::decode(
   const bool shadow = in_window(offset, TIC_REG_SHADOW_OFFSET(0));
   const bool active = in_window(offset, TIC_REG_ACTIVE_OFFSET(0));
 
-  // Wait states
-  const bool bank_write = shadow || offset == TIC_REG_CMD ||
-                          offset == TIC_REG_MODE_REQ;
-  if (in.pwrite && bank_write && sequencer.writes_held()) return access;
+  if (in.pwrite) {
+    // Wait states
+    const bool bank_write = shadow || offset == TIC_REG_CMD ||
+                            offset == TIC_REG_MODE_REQ;
+    if (bank_write && sequencer.writes_held()) return access;
 
-  // A SHADOW write with one of the field's two bytes strobed merges the
-  // current value, which it reads through the bank's only read port
-  const bool merge_read = shadow && ((in.pstrb ^ (in.pstrb >> 1)) & 1u);
-  access.port_wait = in.pwrite ? merge_read : (shadow || active);
-  if (access.port_wait && port_busy) return access;
+    // A SHADOW write with one of the field's two bytes strobed merges the
+    // current value, which it reads through the bank's only read port
+    access.port_wait = shadow && ((in.pstrb ^ (in.pstrb >> 1)) & 1u);
+    bool port_busy = port.busy;
+    if (access.port_wait && port.bounded) {
+      access.port_question = true;
+      if (port.choice >= 0) port_busy = port.choice != 0;
+    }
+    if (access.port_wait && port_busy) return access;
 
-  access.ready = true;
-  access.write = in.pwrite;
-  if (!in.pwrite) {
-    bool mapped = false;
-    const uint32_t value = read(offset, sequencer, bank, calibration, mapped);
-    access.error = !mapped;
-    access.rdata = mapped ? value : 0;
+    access.ready = true;
+    access.write = true;
+    write(offset, in.pwdata, strobe_mask(in.pstrb), sequencer, bank, access);
     return access;
   }
 
-  write(offset, in.pwdata, strobe_mask(in.pstrb), sequencer, bank, access);
+  // A read completes in the cycle after the one that took its data. If that
+  // cycle's port state was bounded, the design's choice decides.
+  if (read_pending_ && !read_held) {
+    bool taken = read_taken_;
+    if (read_bounded_) {
+      access.port_question = true;
+      if (port.choice >= 0) taken = port.choice == 0;
+    }
+    if (taken) {
+      access.ready = true;
+      access.error = read_error_;
+      access.rdata = read_value_;
+      return access;
+    }
+  }
+
+  // Otherwise it takes its data in this cycle unless a coefficient read
+  // finds the port busy
+  access.port_wait = shadow || active;
+  access.read_pending = true;
+  access.read_taken = !(access.port_wait && port.busy);
+  access.read_bounded = access.port_wait && port.bounded;
+  bool mapped = false;
+  const uint32_t value = read(offset, sequencer, bank, calibration, mapped);
+  access.read_error = !mapped;
+  access.read_value = mapped ? value : 0;
   return access;
 }
 
 void RegisterFile::clock(const Access& access, const Sequencer::Events& events,
                          const CalibrationStatus& calibration) {
   irq_ = (irq_status_ & irq_enable_) != 0;
+
+  read_pending_ = access.read_pending;
+  read_taken_ = access.read_taken;
+  read_bounded_ = access.read_bounded;
+  read_value_ = access.read_value;
+  read_error_ = access.read_error;
 
   uint32_t clear = 0;
   if (access.ready && !access.error) {

@@ -182,7 +182,7 @@ bool coef_register(uint32_t addr, bool* active, tic::CoefKind* kind, int* lane) 
 
 bool stat_register(uint32_t addr) {
   const uint32_t word = addr & 0xFFCu;
-  return word >= kStatFirst && word <= kStatLast;
+  return word >= TIC_REG_STAT_FIRST && word <= TIC_REG_STAT_LAST;
 }
 
 bool mapped(uint32_t addr) {

@@ -149,7 +149,9 @@ uint64_t last_window_from_seed(uint64_t first, uint32_t windows) {
 // Every statistics register, WINDOW_COUNT first
 std::vector<uint32_t> stat_addresses() {
   std::vector<uint32_t> addresses = {TIC_REG_WINDOW_COUNT};
-  for (uint32_t addr = kStatFirst; addr <= kStatLast; addr += 4) addresses.push_back(addr);
+  for (uint32_t addr = TIC_REG_STAT_FIRST; addr <= TIC_REG_STAT_LAST; addr += 4) {
+    addresses.push_back(addr);
+  }
   return addresses;
 }
 
@@ -161,7 +163,7 @@ std::string stat_name(uint32_t addr) {
                                             "STAT_CONC_SQ_LOW", "STAT_CONC_SQ_HIGH"};
   if (addr == TIC_REG_WINDOW_COUNT) return "WINDOW_COUNT";
   if (addr < tic::kStatLaneSumBase) {
-    const uint32_t index = (addr - kStatFirst) / 4u;
+    const uint32_t index = (addr - TIC_REG_STAT_FIRST) / 4u;
     return std::string(pair_names[index % 4u]) + "[" + std::to_string(index / 4u) + "]";
   }
   if (addr < tic::kStatCount) {
@@ -231,8 +233,8 @@ class StatsRun {
     const uint32_t addr = addresses[env.uniform(0, addresses.size() - 1)];
     const bool collecting = stats().collecting();
     const ApbResult result = apb.read(addr);
-    if (collecting && stats().collecting() && addr >= kStatFirst && addr < tic::kStatLaneSumBase &&
-        result.waits > kPairWaitsInAccumulation) {
+    if (collecting && stats().collecting() && addr >= TIC_REG_STAT_FIRST &&
+        addr < tic::kStatLaneSumBase && result.waits > kPairWaitsInAccumulation) {
       fail("cycle " + std::to_string(result.done) + ": " + stat_name(addr) + " read waited " +
            std::to_string(result.waits) + " cycles in an accumulation");
     }
@@ -325,7 +327,7 @@ class StatsRun {
     }
     std::array<int64_t, tic::kLanes> power{};
     for (int lane = 0; lane < tic::kLanes; ++lane) {
-      power[lane] = wide(kStatFirst + 16u * lane);
+      power[lane] = wide(TIC_REG_STAT_FIRST + 16u * lane);
       const int64_t mean = static_cast<int32_t>(values[tic::kStatLaneSumBase + 4u * lane]);
       if (power[lane] > static_cast<int64_t>(windows) * level * level) broken = "P above N * L^2";
       if (std::llabs(mean) > static_cast<int64_t>(count) * tic::kTapLimit) {
@@ -334,7 +336,7 @@ class StatsRun {
     }
     for (int lane = 0; lane + 1 < tic::kLanes; ++lane) {
       // Exact in 128 bits, because R^2 reaches 2^80
-      const __int128 pair = wide(kStatFirst + 16u * lane + 8u);
+      const __int128 pair = wide(TIC_REG_STAT_FIRST + 16u * lane + 8u);
       if (pair * pair > static_cast<__int128>(power[lane]) * power[lane + 1]) {
         broken = "R^2 above P[l] * P[l+1]";
       }
