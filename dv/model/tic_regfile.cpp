@@ -6,6 +6,7 @@
 
 #include "../../sw/tic_regs.h"
 #include "tic_arith.h"
+#include "tic_stats_model.h"
 
 namespace tic {
 
@@ -78,7 +79,11 @@ void RegisterFile::reset() {
   read_bounded_ = false;
   read_value_ = 0;
   read_error_ = false;
-  read_predicted_ = true;
+}
+
+uint32_t RegisterFile::config(uint32_t offset) const {
+  const int index = config_index(offset);
+  return index >= 0 ? config_[index] : 0;
 }
 
 int RegisterFile::config_index(uint32_t offset) {
@@ -88,24 +93,16 @@ int RegisterFile::config_index(uint32_t offset) {
   return -1;
 }
 
-// Statistics registers. The statistics side is not modelled yet, so every
-// STAT_* read is left unchecked: its data is not predicted, and it is taken to
-// be acknowledged in its first access cycle, which a lane RAM read is not.
-// A model of the statistics returns their values here with predicted set.
-uint32_t RegisterFile::statistic(uint32_t offset, bool& predicted) const {
-  (void)offset;
-  predicted = false;
-  return 0;
-}
-
 uint32_t RegisterFile::read(uint32_t offset, const Sequencer& sequencer,
                             const CoefBank& bank,
                             const CalibrationStatus& calibration,
-                            bool& mapped, bool& predicted) const {
+                            bool& mapped) const {
   mapped = true;
-  predicted = true;
 
-  if (in_stat_window(offset)) return statistic(offset, predicted);
+  // Statistics window, zero while no statistics are attached
+  if (in_stat_window(offset)) {
+    return calibration.statistics ? calibration.statistics->read(offset) : 0;
+  }
 
   // Coefficient windows, sign-extended
   if (in_window(offset, TIC_REG_SHADOW_OFFSET(0))) {
@@ -249,7 +246,8 @@ void RegisterFile::write(uint32_t offset, uint32_t wdata, uint32_t byte_mask,
 
 RegisterFile::Access RegisterFile::decode(
     const PortIn& in, const Sequencer& sequencer, const CoefBank& bank,
-    const CalibrationStatus& calibration, const Port& port) const {
+    const CalibrationStatus& calibration, const Port& port,
+    bool read_held) const {
   Access access;
   if (!in.rst_n || !in.psel || !in.penable) return access;
 
@@ -281,7 +279,7 @@ RegisterFile::Access RegisterFile::decode(
 
   // A read completes in the cycle after the one that took its data. If that
   // cycle's port state was bounded, the design's choice decides.
-  if (read_pending_) {
+  if (read_pending_ && !read_held) {
     bool taken = read_taken_;
     if (read_bounded_) {
       access.port_question = true;
@@ -291,7 +289,6 @@ RegisterFile::Access RegisterFile::decode(
       access.ready = true;
       access.error = read_error_;
       access.rdata = read_value_;
-      access.rdata_predicted = read_predicted_;
       return access;
     }
   }
@@ -303,8 +300,7 @@ RegisterFile::Access RegisterFile::decode(
   access.read_taken = !(access.port_wait && port.busy);
   access.read_bounded = access.port_wait && port.bounded;
   bool mapped = false;
-  const uint32_t value = read(offset, sequencer, bank, calibration, mapped,
-                              access.read_predicted);
+  const uint32_t value = read(offset, sequencer, bank, calibration, mapped);
   access.read_error = !mapped;
   access.read_value = mapped ? value : 0;
   return access;
@@ -319,7 +315,6 @@ void RegisterFile::clock(const Access& access, const Sequencer::Events& events,
   read_bounded_ = access.read_bounded;
   read_value_ = access.read_value;
   read_error_ = access.read_error;
-  read_predicted_ = access.read_predicted;
 
   uint32_t clear = 0;
   if (access.ready && !access.error) {

@@ -10,6 +10,8 @@
 
 namespace tic {
 
+class Statistics;
+
 // What the calibration side shows the registers. All zero until that side
 // is modelled, which is its state after a reset.
 struct CalibrationStatus {
@@ -19,6 +21,7 @@ struct CalibrationStatus {
   uint32_t gear = 0;
   bool update_busy = false;
   uint32_t irq_events = 0;  // IRQ_STATUS bits raised in this cycle
+  const Statistics* statistics = nullptr;  // STAT_* window
 };
 
 class RegisterFile {
@@ -37,9 +40,8 @@ class RegisterFile {
     bool error = false;
     bool write = false;
     uint32_t rdata = 0;
-    bool rdata_predicted = true;  // false for data the model leaves open
-    Sequencer::Request request;   // only for a write that completes cleanly
-    int config_index = -1;        // configuration register written, if any
+    Sequencer::Request request;  // only for a write that completes cleanly
+    int config_index = -1;       // configuration register written, if any
     uint32_t config_value = 0;
     bool irq_enable_write = false;
     uint32_t irq_enable = 0;
@@ -54,20 +56,25 @@ class RegisterFile {
     bool read_bounded = false;
     uint32_t read_value = 0;
     bool read_error = false;
-    bool read_predicted = true;
   };
 
   void reset();
 
+  // A read with read_held set does not complete in this cycle and takes its
+  // data again, as a STAT_P or STAT_R read does while the lane RAM port is
+  // not free
   Access decode(const PortIn& in, const Sequencer& sequencer,
                 const CoefBank& bank, const CalibrationStatus& calibration,
-                const Port& port) const;
+                const Port& port, bool read_held) const;
 
   // One clock edge with the access decoded for this cycle
   void clock(const Access& access, const Sequencer::Events& events,
              const CalibrationStatus& calibration);
 
   bool irq() const { return irq_; }
+
+  // Configuration register at `offset` as it stands, zero if there is none
+  uint32_t config(uint32_t offset) const;
 
  private:
   // Read-write configuration registers from UPDATE_CFG to DIV_CFG
@@ -91,13 +98,11 @@ class RegisterFile {
   bool read_bounded_ = false;
   uint32_t read_value_ = 0;
   bool read_error_ = false;
-  bool read_predicted_ = true;
 
   static int config_index(uint32_t offset);
   uint32_t read(uint32_t offset, const Sequencer& sequencer,
                 const CoefBank& bank, const CalibrationStatus& calibration,
-                bool& mapped, bool& predicted) const;
-  uint32_t statistic(uint32_t offset, bool& predicted) const;
+                bool& mapped) const;
   void write(uint32_t offset, uint32_t wdata, uint32_t byte_mask,
              const Sequencer& sequencer, const CoefBank& bank,
              Access& access) const;

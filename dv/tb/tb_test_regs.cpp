@@ -91,8 +91,7 @@ void test_reg_reset_access(Bench& bench) {
   }
   host.write(TIC_REG_MODE_REQ, TIC_MODE_FREEZE);
 
-  // Unmapped addresses fail both ways, and the statistics window is read-only. Its data
-  // is not checked here.
+  // Unmapped addresses fail both ways, and the statistics window is read-only
   std::vector<uint32_t> before = read_all(host);
   int unmapped = 0;
   int statistics = 0;
