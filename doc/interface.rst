@@ -748,7 +748,10 @@ Requests that meet
    * - STAT_P or STAT_R read against a window being accumulated or a loop
        pass over the lane RAM
      - The read is held until the RAM port is free. A window is accumulated
-       in at most 32 port cycles and windows start at least 32 cycles apart,
-       so the wait is bounded by the gaps of the capture schedule.
+       in at most 32 port cycles and windows start at least 32 cycles apart.
+       The capture schedule never draws the minimum spacing more than four
+       times in a row, so the port is free at least once in every 192
+       cycles, and the read completes at most 192 cycles after its access
+       phase starts.
    * - APB access in the first cycle after ``rst_n`` or a soft reset
      - Completes with its usual timing and sees the reset values.
