@@ -558,7 +558,8 @@ def main():
         if not rows:
             table.write(HEADER)
             table.write("\t".join(COLUMNS) + "\n")
-        table.write(f"# Draw with seed {args.seed} ({version}): {len(pool)} eligible lines, "
+        over = "" if args.units == UNITS else f" over {', '.join(args.units)}"
+        table.write(f"# Draw with seed {args.seed}{over} ({version}): {len(pool)} eligible lines, "
                     f"{len(added)} rows from M{first:02d}, {passed_over} drawn lines passed "
                     "over for want of a fault that builds\n")
         for index, row in enumerate(added, first):
