@@ -30,7 +30,8 @@ Ordinary operation
      - Qualify on the corrected statistics tap against one symmetric level,
        with a guard word before the window. Count raw clips separately for
        the clipping freeze.
-     - Not built (calibration side)
+     - ``stats_basic`` (level reached with a random QUAL_LEVEL),
+       ``stats_clip``; the noise convergence run waits for the loop
    * - O2
      - The plain pair statistic for skew carries window-phase noise of
        relative size 1/sqrt(N), amplified by the prefix sum: 0.012 Ts per
@@ -60,7 +61,7 @@ Ordinary operation
      - Guard word in window qualification; capture restarts one cycle after
        a commit reaches the output. The neighbour behaviour is specified
        under Correction path and Coefficient bank.
-     - ``valid_gaps`` (correction path); capture not built
+     - ``valid_gaps`` (correction path), ``stats_valid``, ``stats_modes``
 
 Limits, errors and mode changes
 -------------------------------
@@ -115,7 +116,7 @@ Limits, errors and mode changes
        overflows by one bit.
      - low
      - The tap saturates symmetrically to ±4095.
-     - Tap equation in the interface specification; statistics not built
+     - ``tic_stats`` unit test (samples at ±4095 in 65,536 windows)
 
 Budgets
 -------
@@ -187,22 +188,27 @@ Second reading
      - high
      - A concentration detector on short block averages (CONC_SHIFT) freezes
        the offset loop.
-     - ``make study``; qualifier not built
+     - ``make study``; the detector's sums in ``stats_basic``, the freeze
+       decision waits for the loop
    * - R3
      - Discarding windows that reach the level makes a lane with slightly high
        gain read low power for a strong unclipped tone, so the gain loop runs
        away.
      - high
      - The tap is saturated at ±level instead of discarding the window.
-     - ``make study``; capture not built
+     - ``make study``; ``stats_basic`` (samples saturated at the level)
    * - R4
-     - The tone-cancelling skew form needs both squares of the pair, but the
-       next word's lane 0 is never squared.
+     - The tone-cancelling skew form needs both squares of a pair, but lane 0
+       of the next word is never squared. A first fix took lane 15 of the
+       previous word instead, which leaves the pair (15, 0) comparing
+       samples of different tone phase and departs from the requirements'
+       window.
      - medium
-     - A window takes lane 15 of the previous word with the sixteen lanes of
-       its word, so every pair product has both of its squares in the same
-       window and no extra squarer is needed.
-     - Not built (statistics)
+     - The window is the requirements' one, the sixteen lanes of word n and
+       lane 0 of word n+1, kept only when words n-1 to n+2 are good. R[15]
+       is the one pair without both squares, and the loop's estimators use
+       the fifteen pairs inside the word for the forms that need them.
+     - ``stats_basic`` (R[15] bit-exact); estimators in ``make study``
    * - R5
      - The gear schedule advances while gain and skew are frozen for low
        power, so they start learning at the final, slow step.
