@@ -265,7 +265,7 @@ applies to it, and learns only when none applies.
      - for some l, ``|16 P[l] - SP| > (SP >> SPREAD_SHIFT)`` or
        ``|16 R[l] - SR| > (SP >> SPREAD_SHIFT)``
      - gain, skew
-     - tone near k·fs/32
+     - tone on k·fs/32
    * - 6
      - near fs/2 (7)
      - ``((SP + SR) << NYQUIST_SHIFT) < SP``
@@ -282,6 +282,16 @@ POWER_FLOOR is the mean square of the tap, in (1/2 LSB)^2. The reset value of
 skew loop freezes above about 0.472 fs, and with DC_SHIFT of 8 below about
 0.014 fs. A DC_SHIFT of 6 would freeze the skew loop up to 0.028 fs, which
 takes in the specified band edge at 0.02 fs.
+
+Spread test. A tone whose window phase hardly moves over an accumulation
+gives every lane power and pair product a window-phase term as large as the
+signal, which the gain and skew statistics would read as mismatch (see
+*Window-phase limit* in the study). That happens for a tone on a multiple of
+fs/32, the odd multiples included, and by our estimate within about 2e-7 fs
+of one. The test freezes both loops there. Elsewhere the term is about
+2^(1 - W/2) of the mean lane power, far below the SP/8 of the default
+SPREAD_SHIFT, and the test fires only when the mismatch itself is comparable
+with the signal (the fs/2 tone of 48 LSB in *Corner cases*).
 
 Offset test. The loop's estimate of the offset of lane l, relative to the lane
 mean, is ``o[l] + 2 (16 M[l] - SM) / C`` in offset LSB, where o[l] is the
@@ -356,9 +366,9 @@ For a tone, ``R[l] - (SR/SP) (P[l] + P[l+1]) / 2`` depends on the delay
 difference of lanes l and l+1 but not on their gains, and the window-phase
 noise that swamps the plain form ``R[l] - SR/16`` is reduced by sin²w.
 q[l] is that quantity times 2 mP. The prefix sum turns the differences into
-lane delays relative to lane 0, and pm removes their mean. The pair (15, 0)
-is not needed, since the fifteen differences within a word fix the sixteen
-delays up to their mean.
+lane delays relative to lane 0, and pm removes their mean. R[15], the pair of
+lane 15 and lane 0 of word n+1, is not needed, since the fifteen differences
+within a word fix the sixteen delays up to their mean.
 
 The normaliser ``mP (mP - mR) 2^E`` stands for P-bar (P-bar - R-bar), which
 follows the estimator's sensitivity ``w sin w`` within a factor of 0.8 to 2
@@ -587,35 +597,38 @@ stimulus from the converter model. It covers the capture schedule, the
 qualification, the bit-exact correction path and tap for every word of each
 accumulation, the window products, lane means, clip count and concentration
 detector, the update tests, the loops, the rounding dither and the zero-sum
-commit, all in integer arithmetic as specified above. It is a study model and
-not the verification reference, which is written from this document. A run
-of all cases takes about 22 minutes on two cores, most of it in the noise and
-W = 14 stimulus.
+commit, all in integer arithmetic as specified above. Only the two
+least-squares references of *Candidates* are computed in double precision;
+they are yardsticks and not candidates for the RTL. It is a study model and
+not the verification reference, which is written from this document. A run of
+all cases takes about 17 minutes with four jobs, most of it in the noise and W
+= 14 stimulus.
 
 Every case starts from the range-edge mismatch of seed 7 (two lanes at ±32
 LSB, ±3 % and ±1 ps, the others inside, lane mean zero) with all coefficients
 zero, and runs 40 updates at W = 12 with the chosen defaults. After every
 update the image and offset spurs are computed by first-order theory from the
-residual mismatch. With the residual relative gain g[l] and delay t[l] (in
-Ts, using the differentiator's gain at the tone frequency), the lane error
-``e[l] = g[l] + j w t[l]`` puts a spur of ``|E[k]| / 16`` of the tone at
-``f + k fs/16`` and of ``|E'[k]| / 16`` at ``-f + k fs/16``, where E and E' are
-the DFTs of e and its conjugate; components that fall on the same frequency
-are added. The largest of these spurs is the image figure. The offset figure
-is the largest spur at ``k fs/16`` from the residual offsets. For the noise
-case the image figure is the largest of the fifteen image bands, each
-averaged over the noise band and given as power relative to full scale.
+residual mismatch. With the residual relative gain g[l] and delay t[l] (in Ts,
+using the differentiator's gain at the tone frequency), the lane error ``e[l]
+= g[l] + j w t[l]`` puts a spur of ``|E[k]| / 16`` of the tone at ``f + k
+fs/16`` and of ``|E'[k]| / 16`` at ``-f + k fs/16``, where E and E' are the
+DFTs of e and its conjugate; components that fall on the same frequency are
+added. The largest of these spurs is the image figure. The offset figure is
+the largest spur at ``k fs/16`` from the residual offsets. For the noise case
+the image figure is the largest of the fifteen image bands, each averaged over
+the noise band and given as power relative to full scale.
 
 The main tones lie 1.4e-5 fs above the nominal frequency. A tone exactly on
 0.10 or 0.40 fs repeats every five words, so each lane sees a fixed set of
 five codes, and their fixed quantisation error (about 0.13 LSB rms per lane)
 is learned as offset. That is correct for the output but not for the
 coefficients, and it limited the offset figure of exact tones to about -80
-dBFS.
+dBFS. The tones near 3 fs/32 and 5 fs/32 carry the same offset, and an exact 5
+fs/32 tone is one of the corner cases.
 
-The window-phase noise changes with every update, so a single update's figure
-scatters by several dB. The mean over updates 31 to 40 is the steadier figure
-and the one compared with the targets.
+The window-phase term (see *Window-phase limit*) changes with every update, so
+a single update's figure scatters by several dB. The mean over updates 31 to
+40 is the steadier figure and the one compared with the targets.
 
 Cases
 ~~~~~
@@ -628,7 +641,7 @@ Cases
      - Stimulus
    * - t0.02 .. t0.40
      - Tone at -1 dBFS at the named frequency in fs; t0.25+ and t0.25- are
-       0.25 fs ± 0.6 %
+       0.25 fs ± 0.6 %, t3fs/32 and t5fs/32 are 3 fs/32 and 5 fs/32
    * - noise
      - Gaussian noise at -6 dBFS, flat over 0.05 to 0.40 fs, a new
        realisation in every update
@@ -660,7 +673,8 @@ Results of the chosen algorithm
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The chosen algorithm is the one specified above: the plain gain statistic, the
-gain-compensated skew statistic and the chosen defaults.
+gain-compensated skew statistic and the chosen defaults, on the window of
+*Statistics* (lanes 0 to 15 of word n and lane 0 of word n+1).
 
 .. list-table:: Image spur of the chosen algorithm (dBFS) after n updates
    :header-rows: 1
@@ -676,85 +690,103 @@ gain-compensated skew statistic and the chosen defaults.
      - 31..40 worst
    * - noise
      - -50.5
-     - -55.4
-     - -56.5
+     - -54.8
+     - -55.1
      - -57.6
-     - -59.1
-     - -60.1
+     - -59.0
+     - -59.9
      - -59.4
-     - -59.1
+     - -59.2
    * - t0.02
      - -50.5
-     - -60.6
-     - -56.0
-     - -75.8
-     - -77.5
-     - -70.8
-     - -73.3
-     - -69.3
+     - -60.9
+     - -57.5
+     - -71.8
+     - -75.3
+     - -68.3
+     - -70.9
+     - -66.3
    * - t0.05
-     - -51.2
-     - -52.8
-     - -55.7
+     - -50.4
+     - -54.2
      - -57.4
-     - -59.5
-     - -59.5
-     - -59.8
-     - -58.9
-   * - t0.10
-     - -48.7
-     - -56.7
-     - -63.6
-     - -65.8
-     - -63.0
-     - -66.0
-     - -63.8
+     - -60.2
      - -62.5
-   * - t0.13
-     - -49.7
-     - -45.4
-     - -53.4
+     - -63.6
+     - -63.2
+     - -62.0
+   * - t0.10
+     - -48.6
+     - -56.7
+     - -66.3
      - -65.0
-     - -69.1
-     - -73.6
-     - -72.5
-     - -69.6
+     - -61.7
+     - -65.0
+     - -62.8
+     - -61.6
+   * - t0.13
+     - -49.6
+     - -45.6
+     - -53.4
+     - -66.0
+     - -70.3
+     - -75.4
+     - -74.0
+     - -70.9
    * - t0.25+
      - -49.9
-     - -50.6
+     - -50.7
      - -56.9
-     - -56.8
+     - -56.9
      - -57.8
      - -59.8
      - -59.2
      - -58.4
    * - t0.25-
      - -48.2
-     - -55.3
+     - -55.2
      - -60.2
      - -55.9
      - -56.5
      - -57.6
      - -56.8
      - -56.4
+   * - t3fs/32
+     - -49.6
+     - -57.9
+     - -70.7
+     - -69.9
+     - -68.5
+     - -69.9
+     - -69.6
+     - -68.5
+   * - t5fs/32
+     - -50.4
+     - -58.5
+     - -69.0
+     - -73.0
+     - -71.0
+     - -72.3
+     - -72.1
+     - -71.1
    * - t0.31
-     - -49.0
+     - -49.1
      - -65.8
-     - -48.4
-     - -57.1
-     - -59.6
-     - -59.2
-     - -59.2
-     - -58.8
+     - -48.7
+     - -57.2
+     - -59.8
+     - -59.4
+     - -59.4
+     - -58.9
    * - t0.40
-     - -47.7
-     - -58.3
      - -47.9
-     - -54.9
+     - -60.2
+     - -47.8
+     - -55.2
+     - -55.7
      - -55.4
-     - -55.1
-     - -55.3
-     - -55.0
+     - -55.6
+     - -55.4
 
 .. list-table:: Offset spur of the chosen algorithm (dBFS) after n updates
    :header-rows: 1
@@ -779,76 +811,94 @@ gain-compensated skew statistic and the chosen defaults.
      - -71.0
    * - t0.02
      - -49.7
-     - -87.6
-     - -99.2
-     - -99.5
+     - -87.1
+     - -98.5
+     - -99.0
      - -99.3
-     - -96.9
-     - -97.5
-     - -96.7
+     - -99.2
+     - -98.4
+     - -97.8
    * - t0.05
      - -49.7
-     - -89.3
-     - -98.2
-     - -100.9
-     - -99.2
-     - -99.2
-     - -99.4
-     - -99.1
+     - -89.1
+     - -100.6
+     - -100.0
+     - -98.7
+     - -98.6
+     - -98.4
+     - -98.1
    * - t0.10
      - -49.8
-     - -86.0
-     - -95.0
-     - -102.1
-     - -100.3
-     - -98.3
-     - -98.4
-     - -97.6
+     - -85.6
+     - -94.7
+     - -100.7
+     - -100.4
+     - -97.4
+     - -97.9
+     - -96.6
    * - t0.13
      - -49.8
-     - -86.1
-     - -95.5
-     - -100.0
-     - -99.8
-     - -99.6
-     - -99.7
-     - -99.1
+     - -86.2
+     - -94.5
+     - -99.5
+     - -98.8
+     - -98.5
+     - -98.5
+     - -98.0
    * - t0.25+
      - -49.7
-     - -87.7
-     - -101.7
-     - -101.3
-     - -97.6
-     - -96.3
-     - -96.5
-     - -96.3
+     - -87.9
+     - -102.0
+     - -100.5
+     - -97.2
+     - -95.5
+     - -95.9
+     - -95.5
    * - t0.25-
      - -49.7
-     - -83.9
+     - -83.7
      - -97.3
-     - -97.5
-     - -98.1
-     - -95.6
-     - -97.5
-     - -95.6
+     - -99.0
+     - -99.9
+     - -97.4
+     - -98.4
+     - -97.2
+   * - t3fs/32
+     - -49.8
+     - -86.5
+     - -104.2
+     - -103.3
+     - -102.2
+     - -102.1
+     - -101.5
+     - -100.9
+   * - t5fs/32
+     - -49.7
+     - -87.7
+     - -102.0
+     - -106.1
+     - -104.9
+     - -101.0
+     - -102.0
+     - -101.0
    * - t0.31
      - -49.8
-     - -87.8
-     - -98.8
-     - -97.8
-     - -97.7
-     - -95.9
+     - -87.9
+     - -97.1
+     - -96.5
      - -96.3
-     - -94.6
+     - -95.2
+     - -95.4
+     - -94.4
    * - t0.40
      - -49.7
-     - -88.5
-     - -92.7
-     - -98.9
-     - -98.5
-     - -99.1
-     - -98.4
+     - -89.4
+     - -92.8
+     - -98.1
      - -97.7
+     - -97.1
+     - -96.5
+     - -95.6
 
 The offset target of -85 dBFS is met for every tone, with about 10 dB to
 spare after 40 updates and already after 10 updates. It is missed for band
@@ -858,45 +908,216 @@ over the square root of C). After 40 updates the residual is still 0.4 LSB
 rms and falling, because the fast early gears leave their noise behind and
 the final gear removes it at only about 2 % per update.
 
-The image target of -72 dBFS is missed. Over updates 31 to 40 the chosen
-algorithm reaches -74.3 dBFS at 0.02 fs and -73.0 dBFS at 0.13 fs, but only
--55 to -64 dBFS at the other tones and -59 dBFS for band noise. The cause is
-the window-phase noise. All seventeen samples of a window see the same phase
-of a tone, so the lane powers and pair products of an update carry a term of
-relative size about 1/sqrt(N) that has the form of a gain and skew pattern at
-lane frequency 2w. Only averaging over updates removes it. A first-order
-estimate for ideal averaging of 40 updates of 4096 windows gives about -65 to
--68 dBFS for the gain part alone, consistent with what the loops reach. The
-residual gain after 40 updates is 1.6e-4 to 1.2e-3 rms and the residual skew
-1.8e-4 to 5e-3 Ts rms, the largest at low frequency where it costs little
-image. At 0.05 fs the skew of one lane sat at its range limit after the last
-update.
+The image target of -72 dBFS is met at 0.13 fs and 5 fs/32 and missed at the
+other tones by up to 16 dB (0.40 fs), and by 13 dB for band noise. The cause
+is the window-phase term of the statistics, and the next section shows that it
+bounds every estimator built on them, not only the chosen one. At 0.02 fs the
+skew of one lane sat at its range limit after the last update, where the skew
+loop sees the term with little sensitivity but its error costs little image.
 
 Four times as many windows per update do not close the gap within 40 updates.
-At W = 14 the image reached -64.0 dBFS at 0.13 fs and -64.6 dBFS at 0.40 fs
-after 40 updates. The offset loop at W = 14 is slower, because C is then
-exactly 2^18 and its normalisation no longer overestimates the error by the
-factor 1.47 it has at W = 12, and it reached only -85.6 dBFS after 40
-updates.
+At W = 14 the image reached -64.0 dBFS at 0.13 fs and -68.5 dBFS at 0.40 fs
+after 40 updates, against bounds of -61.3 and -70.7 dBFS for these runs and
+about -67 dBFS for random window phases (*Window-phase limit*). The offset
+loop at W = 14 is slower, because C is then exactly 2^18 and its normalisation
+no longer overestimates the error by the factor 1.47 it has at W = 12, and it
+reached only -86 dBFS after 40 updates.
+
+Window-phase limit
+~~~~~~~~~~~~~~~~~~
+
+All seventeen samples of a window see the same tone phase θ. For a tone of
+amplitude a and a mismatch-free converter the products of an update are
+
+.. code-block:: text
+
+   P[l] = (a^2 / 2) (N + Re(S e^(j 2 w l)))
+   R[l] = (a^2 / 2) (N cos w + Re(S e^(j w (2 l + 1))))
+   S    = sum of e^(j 2 θ) over the N windows
+
+With the pseudo-random schedule S behaves like a sum of N random unit vectors.
+Its rms is about sqrt(N), so relative to the mean lane power the term is about
+2/sqrt(N), 3 % at W = 12, against mismatch terms of 1e-4 that the target asks
+for. It changes from update to update and has zero mean.
+
+No estimator built on P and R removes it. The 32 products of an update depend
+on the 30 relative gains and delays, on the tone amplitude and frequency and
+on the two components of S, 34 unknowns in all. A first-order analysis of the
+products shows that two combinations of relative gain and delay change the
+products exactly as some change of S, amplitude and frequency does. For most
+tones their image lies mainly at the ``-f + k fs/16`` nearest to the tone, the
+mirror of the tone about the nearest multiple of fs/32 (0.12 fs for a tone at
+0.13 fs, 0.2485 fs for 0.2515 fs). This gives two bounds:
+
+* An estimator that cancels the window-phase term, as the forms ``2 cos(w)
+  R[l] - (P[l] + P[l+1])`` and ``2 cos(w) P[l] - (R[l-1] + R[l])`` do when
+  used together, cancels the two combinations as well and never learns them.
+  The image of the initial mismatch in them stays. The LS cancel reference of
+  *Candidates* shows its size for the mismatch of the study: -55 to -72 dBFS,
+  depending on the tone.
+* An estimator that learns the two combinations can only learn them through
+  the mean of S over the updates. The table below gives the image that this
+  mean leaves in an exact inverse of the statistics (``blind_response`` and
+  ``tone_bound`` of the study script), once for the window phases of the run
+  with equal weight on all 40 updates (ideal averaging), and once as the
+  median over random window phases. At W = 12 the median is about -61 dBFS,
+  and every 6 dB lower needs four times as many windows in total. The gear
+  schedule 1, 7, 4 averages about as well as 23 equal updates, which costs
+  another 2 dB or so.
+
+For band noise the products carry sampling noise of their own. We took every
+window as an independent Gaussian vector of seventeen samples with the
+autocorrelation of the noise band, and the Fisher information of the 32
+products over 40 × 4096 windows then gives the smallest covariance of the lane
+gains and delays that any unbiased estimator can reach. Its image figure is
+-61.8 dBFS, 2.4 dB below what the chosen loops reach.
+
+.. list-table:: Estimation bound of the image spur after 40 updates (dBFS)
+   :header-rows: 1
+
+   * - Case
+     - Bound, this run
+     - Bound, random window phases
+     - rms of S over sqrt(N)
+     - Chosen, 31..40 mean
+   * - noise
+     - -61.8
+     - n/a
+     - n/a
+     - -59.4
+   * - t0.02
+     - -63.1
+     - -56.9
+     - 0.96
+     - -70.9
+   * - t0.05
+     - -61.2
+     - -61.4
+     - 0.98
+     - -63.2
+   * - t0.10
+     - -67.7
+     - -61.3
+     - 1.00
+     - -62.8
+   * - t0.13
+     - -61.5
+     - -61.1
+     - 0.98
+     - -74.0
+   * - t0.25+
+     - -60.1
+     - -60.8
+     - 0.96
+     - -59.2
+   * - t0.25-
+     - -63.1
+     - -60.8
+     - 0.92
+     - -56.8
+   * - t3fs/32
+     - -93.3
+     - -60.8
+     - 0.25
+     - -69.6
+   * - t5fs/32
+     - -93.3
+     - -60.8
+     - 0.25
+     - -72.1
+   * - t0.31
+     - -60.9
+     - -60.8
+     - 1.05
+     - -59.4
+   * - t0.40
+     - -57.5
+     - -61.3
+     - 1.04
+     - -55.6
+   * - fs/16+101kHz
+     - -65.0
+     - -60.8
+     - 0.24
+     - -71.0
+   * - -0.6 dBFS
+     - -61.1
+     - -60.7
+     - 0.98
+     - -72.4
+   * - skew step
+     - -67.7
+     - -61.3
+     - 1.00
+     - -62.9
+   * - TDD+AGC
+     - -57.7
+     - -61.1
+     - 0.95
+     - -57.2
+   * - t0.13 W=14
+     - -61.3
+     - -67.1
+     - 1.10
+     - -63.6
+   * - t0.40 W=14
+     - -70.7
+     - -67.3
+     - 0.95
+     - -68.3
+   * - clip+DC
+     - -62.5
+     - -62.1
+     - 0.98
+     - -72.7
+
+Only at 0.05 fs does one of the bounds reach the target, and only because
+the hidden image of the initial mismatch happens to be small there. The
+chosen figures scatter around the better of the two bounds, from 9 dB above
+it (0.05 fs) to 6 dB below it (0.13 fs), as a gear-weighted rather than equal
+average of the same term would. No estimator on these statistics meets -72
+dBFS at W = 12 within 40 updates except by a fortunate mismatch or
+window-phase sequence. The tones 1.4e-5 fs from 3 fs/32
+and 5 fs/32 differ: their window phase turns
+steadily, the rms of S is only a quarter of sqrt(N) and its mean over 40
+updates nearly vanishes, and the loops reach -69.6 and -72.1 dBFS, limited by
+the gear weighting (the least-squares reference reaches -74.2 and -76.3 dBFS).
+
+Exactly on an odd multiple of fs/32 every window has the same phase, the
+magnitude of S equals N and the term is as large as the signal. The hidden
+image then lies on the tone itself and would cost nothing, but each lane sees
+one value, the products carry no more than sixteen numbers (``R[l]^2 = P[l]
+P[l+1]``) and first-order estimators fail. Without the spread test the chosen
+loops and the LS cancel reference both drove the gains to their limits
+(*Corner cases*). From the phase drift over one accumulation of about 195,000
+words we estimate that the spread test fires for tones within about 2e-7 fs
+(about 1 kHz at 5.76 GS/s) of a multiple of fs/32.
 
 Candidates
 ~~~~~~~~~~
 
-Four statistic pairs (skew / gain) and two other gear schedules were run on
-the same stimulus:
+Five statistic pairs (skew / gain), two double-precision references and two
+other gear schedules were run on the same stimulus:
 
 * plain / plain: ``R[l] - SR/16`` for skew, ``P[l] - SP/16`` for gain;
 * gaincomp / plain: the chosen pair;
-* cancel / plain: the tone-cancelling skew form
-  ``2 R-bar R[l] - P-bar (P[l] + P[l+1])``, with the pair (15, 0) and an extra
-  square of lane 15 of word n-1 so that all sixteen pairs are consistent;
+* cancel / plain: the tone-cancelling skew form ``2 R-bar R[l] - P-bar (P[l] +
+  P[l+1])`` on the fifteen pairs inside the word, with its mean over the
+  fifteen pairs removed;
 * gaincomp / annih: the chosen skew form with the tone-cancelling gain form
-  ``2 R-bar P[l] - P-bar (R[l-1] + R[l])``, whose second difference across the
-  lanes is undone by two prefix sums, falling back to the plain form for
-  ``|R-bar| < P-bar/8``;
-* gear 2-5/8 all: 2, 5, 8 and STEP_MAX 256 for all loops, the slower
-  schedule the plan started from;
+  ``2 R-bar P[l] - P-bar (R[l-1] + R[l])`` at lanes 1 to 15 (R[15] reaching
+  lane 0 of word n+1), whose second difference across the lanes is undone by
+  two prefix sums, falling back to the plain form for ``|R-bar| < P-bar/8``;
+* cancel / annih: both tone-cancelling forms, each driving its own loop;
+* LS full: the exact first-order inverse of the 32 products of a tone, with
+  amplitude and frequency as nuisance parameters, scaled to unit loop gain;
+* LS cancel: the same with the two components of S as further nuisance
+  parameters, the best any estimator that cancels the window-phase term can
+  do;
+* gear 2-5/8 all: 2, 5, 8 and STEP_MAX 256 for all loops;
 * gear 1-6/5 all: 1, 6, 5 and STEP_MAX 1024 for all loops.
+
+The least-squares references are not run on band noise.
 
 .. list-table:: Image spur (dBFS) per candidate: n = 10 / n = 20 / mean of updates 31 to 40
    :header-rows: 1
@@ -906,81 +1127,133 @@ the same stimulus:
      - gaincomp/plain
      - cancel/plain
      - gaincomp/annih
+     - cancel/annih
+     - LS full
+     - LS cancel
      - gear 2-5/8 all
      - gear 1-6/5 all
      - chosen
    * - noise
-     - -55.1 / -58.1 / -59.4
-     - -56.5 / -57.6 / -59.4
-     - -52.4 / -48.6 / -52.6
-     - -44.7 / -46.5 / -44.5
-     - -57.2 / -58.8 / -61.6
-     - -55.0 / -57.0 / -60.5
-     - -56.5 / -57.6 / -59.4
+     - -54.1 / -58.3 / -60.1
+     - -55.1 / -57.6 / -59.4
+     - -51.2 / -48.5 / -52.6
+     - -45.9 / -46.0 / -45.3
+     - -40.4 / -38.0 / -37.8
+     - n/a
+     - n/a
+     - -56.7 / -57.9 / -60.8
+     - -54.4 / -56.4 / -60.0
+     - -55.1 / -57.6 / -59.4
    * - t0.02
-     - -56.2 / -75.2 / -66.7
-     - -56.0 / -75.8 / -73.3
-     - -55.7 / -65.5 / -67.6
-     - -49.5 / -73.8 / -70.8
-     - -57.6 / -63.1 / -63.7
-     - -55.0 / -66.0 / -65.1
-     - -56.0 / -75.8 / -73.3
+     - -56.5 / -73.6 / -66.8
+     - -57.5 / -71.8 / -70.9
+     - -55.9 / -66.7 / -69.5
+     - -50.2 / -72.4 / -68.7
+     - -48.6 / -60.4 / -59.7
+     - -58.1 / -69.0 / -70.8
+     - -65.6 / -68.0 / -68.3
+     - -59.1 / -63.5 / -61.8
+     - -56.4 / -65.6 / -64.4
+     - -57.5 / -71.8 / -70.9
    * - t0.05
-     - -58.5 / -60.7 / -59.0
-     - -55.7 / -57.4 / -59.8
-     - -57.3 / -58.6 / -59.8
-     - -56.1 / -51.3 / -53.4
-     - -58.5 / -59.2 / -61.0
-     - -54.9 / -57.0 / -59.8
-     - -55.7 / -57.4 / -59.8
+     - -59.2 / -60.6 / -58.3
+     - -57.4 / -60.2 / -63.2
+     - -57.1 / -58.7 / -60.0
+     - -61.5 / -51.0 / -54.2
+     - -48.4 / -44.2 / -44.7
+     - -57.7 / -60.2 / -61.4
+     - -69.7 / -71.4 / -72.0
+     - -58.9 / -60.5 / -63.4
+     - -55.8 / -58.8 / -62.2
+     - -57.4 / -60.2 / -63.2
    * - t0.10
-     - -57.0 / -59.5 / -58.2
-     - -63.6 / -65.8 / -63.8
-     - -59.6 / -63.9 / -64.6
-     - -59.8 / -65.3 / -66.7
-     - -63.9 / -61.4 / -60.4
-     - -55.4 / -63.2 / -61.4
-     - -63.6 / -65.8 / -63.8
+     - -58.2 / -60.9 / -59.2
+     - -66.3 / -65.0 / -62.8
+     - -59.4 / -63.9 / -64.7
+     - -58.9 / -61.2 / -62.8
+     - -37.9 / -38.0 / -38.0
+     - -63.9 / -65.7 / -66.3
+     - -59.0 / -60.9 / -61.9
+     - -64.3 / -60.6 / -60.1
+     - -56.7 / -62.9 / -60.5
+     - -66.3 / -65.0 / -62.8
    * - t0.13
-     - -55.9 / -59.8 / -60.4
-     - -53.4 / -65.0 / -72.5
-     - -55.1 / -64.0 / -65.8
-     - -47.4 / -63.4 / -66.1
-     - -57.5 / -62.4 / -60.1
-     - -53.3 / -62.4 / -60.7
-     - -53.4 / -65.0 / -72.5
+     - -55.3 / -60.2 / -60.8
+     - -53.4 / -66.0 / -74.0
+     - -55.0 / -64.4 / -66.3
+     - -47.5 / -66.3 / -70.3
+     - -34.5 / -34.6 / -34.6
+     - -58.0 / -65.9 / -70.6
+     - -63.6 / -69.3 / -68.3
+     - -56.6 / -61.5 / -59.6
+     - -53.3 / -61.6 / -60.1
+     - -53.4 / -66.0 / -74.0
    * - t0.25+
-     - -56.8 / -56.8 / -58.9
-     - -56.9 / -56.8 / -59.2
-     - -47.6 / -49.9 / -50.2
-     - -56.9 / -56.8 / -59.2
-     - -57.2 / -53.9 / -61.4
-     - -74.7 / -54.5 / -60.8
-     - -56.9 / -56.8 / -59.2
+     - -56.9 / -56.9 / -59.0
+     - -56.9 / -56.9 / -59.2
+     - -49.8 / -49.9 / -51.1
+     - -56.9 / -56.9 / -59.2
+     - -49.8 / -49.9 / -51.1
+     - -54.9 / -56.0 / -57.6
+     - -53.2 / -54.2 / -55.0
+     - -57.1 / -54.0 / -61.4
+     - -75.3 / -54.6 / -60.9
+     - -56.9 / -56.9 / -59.2
    * - t0.25-
-     - -59.6 / -57.5 / -57.8
+     - -59.6 / -57.5 / -57.9
      - -60.2 / -55.9 / -56.8
-     - -52.0 / -47.8 / -47.1
+     - -48.0 / -43.2 / -43.2
      - -60.2 / -55.9 / -56.8
-     - -60.3 / -52.6 / -57.4
-     - -50.8 / -50.5 / -54.5
+     - -48.0 / -43.2 / -43.2
+     - -64.9 / -55.9 / -56.8
+     - -68.5 / -57.0 / -57.6
+     - -60.2 / -52.5 / -57.3
+     - -50.7 / -50.4 / -54.5
      - -60.2 / -55.9 / -56.8
+   * - t3fs/32
+     - -61.5 / -64.2 / -64.7
+     - -70.7 / -69.9 / -69.6
+     - -68.0 / -74.6 / -73.8
+     - -68.4 / -73.2 / -74.8
+     - -40.0 / -39.6 / -39.4
+     - -68.7 / -75.8 / -74.2
+     - -66.6 / -66.6 / -66.7
+     - -69.7 / -71.8 / -72.6
+     - -71.1 / -71.0 / -73.0
+     - -70.7 / -69.9 / -69.6
+   * - t5fs/32
+     - -63.2 / -66.7 / -67.5
+     - -69.0 / -73.0 / -72.1
+     - -66.5 / -72.1 / -73.6
+     - -65.8 / -75.0 / -76.6
+     - -33.3 / -33.2 / -33.2
+     - -66.9 / -79.1 / -76.3
+     - -59.8 / -65.1 / -66.2
+     - -66.4 / -75.7 / -73.6
+     - -71.6 / -72.6 / -73.8
+     - -69.0 / -73.0 / -72.1
    * - t0.31
-     - -52.1 / -57.8 / -59.8
-     - -48.4 / -57.1 / -59.2
-     - -51.7 / -53.9 / -54.3
-     - -49.8 / -54.7 / -55.7
-     - -50.7 / -57.0 / -63.8
-     - -49.9 / -55.3 / -61.8
-     - -48.4 / -57.1 / -59.2
+     - -52.0 / -57.5 / -59.5
+     - -48.7 / -57.2 / -59.4
+     - -51.8 / -53.6 / -54.1
+     - -50.9 / -55.2 / -56.3
+     - -31.5 / -31.4 / -31.3
+     - -49.6 / -56.3 / -57.8
+     - -51.6 / -55.9 / -56.8
+     - -51.0 / -57.0 / -63.9
+     - -50.0 / -55.2 / -61.6
+     - -48.7 / -57.2 / -59.4
    * - t0.40
-     - -44.7 / -51.3 / -51.8
-     - -47.9 / -54.9 / -55.3
-     - -50.4 / -55.4 / -55.6
-     - -45.3 / -50.9 / -51.7
-     - -48.9 / -58.5 / -57.8
-     - -49.3 / -57.4 / -57.2
-     - -47.9 / -54.9 / -55.3
+     - -44.7 / -51.6 / -52.1
+     - -47.8 / -55.2 / -55.6
+     - -51.1 / -57.0 / -57.2
+     - -52.6 / -53.0 / -53.1
+     - -30.7 / -30.6 / -30.5
+     - -47.9 / -55.0 / -55.5
+     - -51.1 / -55.3 / -55.5
+     - -48.7 / -58.9 / -58.5
+     - -49.2 / -58.0 / -58.0
+     - -47.8 / -55.2 / -55.6
 
 .. list-table:: Offset spur (dBFS) per candidate: n = 10 / n = 20 / mean of updates 31 to 40
    :header-rows: 1
@@ -990,6 +1263,9 @@ the same stimulus:
      - gaincomp/plain
      - cancel/plain
      - gaincomp/annih
+     - cancel/annih
+     - LS full
+     - LS cancel
      - gear 2-5/8 all
      - gear 1-6/5 all
      - chosen
@@ -997,98 +1273,159 @@ the same stimulus:
      - -70.6 / -69.4 / -72.2
      - -70.6 / -69.4 / -72.1
      - -70.7 / -69.5 / -72.2
-     - -69.6 / -70.1 / -73.7
-     - -66.2 / -70.1 / -76.8
+     - -68.6 / -69.8 / -72.7
+     - -70.2 / -70.5 / -73.3
+     - n/a
+     - n/a
+     - -66.3 / -70.1 / -76.8
      - -72.2 / -70.6 / -74.1
      - -70.6 / -69.4 / -72.1
    * - t0.02
-     - -98.6 / -99.5 / -97.7
-     - -99.2 / -99.5 / -97.5
-     - -97.5 / -99.1 / -98.7
-     - -98.7 / -89.7 / -91.7
-     - -67.9 / -82.6 / -90.4
-     - -107.9 / -99.2 / -99.9
-     - -99.2 / -99.5 / -97.5
+     - -99.4 / -100.2 / -98.9
+     - -98.5 / -99.0 / -98.4
+     - -99.2 / -99.7 / -98.0
+     - -103.8 / -95.8 / -97.1
+     - -103.4 / -96.7 / -96.9
+     - -99.4 / -100.0 / -99.0
+     - -101.6 / -102.3 / -102.7
+     - -67.8 / -82.3 / -89.8
+     - -104.8 / -98.6 / -100.1
+     - -98.5 / -99.0 / -98.4
    * - t0.05
-     - -99.2 / -100.6 / -100.3
-     - -98.2 / -100.9 / -99.4
-     - -98.5 / -100.2 / -100.0
-     - -100.1 / -101.2 / -98.9
-     - -68.0 / -81.6 / -89.0
-     - -96.7 / -102.6 / -99.5
-     - -98.2 / -100.9 / -99.4
+     - -99.3 / -101.6 / -99.6
+     - -100.6 / -100.0 / -98.4
+     - -98.2 / -99.6 / -98.8
+     - -101.1 / -96.3 / -98.8
+     - -99.3 / -92.7 / -95.6
+     - -97.1 / -100.6 / -101.0
+     - -102.1 / -101.9 / -102.3
+     - -68.0 / -81.8 / -89.2
+     - -96.0 / -103.5 / -100.7
+     - -100.6 / -100.0 / -98.4
    * - t0.10
-     - -95.1 / -98.5 / -98.4
-     - -95.0 / -102.1 / -98.4
-     - -94.2 / -99.0 / -97.1
-     - -90.0 / -97.1 / -97.4
-     - -67.7 / -81.5 / -88.2
-     - -94.0 / -102.2 / -98.9
-     - -95.0 / -102.1 / -98.4
+     - -94.5 / -98.4 / -97.1
+     - -94.7 / -100.7 / -97.9
+     - -94.2 / -97.7 / -96.3
+     - -93.1 / -97.0 / -95.0
+     - -100.2 / -97.1 / -97.4
+     - -95.2 / -98.5 / -98.7
+     - -98.5 / -100.7 / -101.7
+     - -67.7 / -81.7 / -88.2
+     - -93.7 / -100.3 / -97.0
+     - -94.7 / -100.7 / -97.9
    * - t0.13
-     - -95.2 / -100.0 / -97.6
-     - -95.5 / -100.0 / -99.7
-     - -94.8 / -100.8 / -100.2
-     - -89.1 / -89.8 / -90.8
-     - -67.8 / -81.3 / -89.1
-     - -94.5 / -97.9 / -97.3
-     - -95.5 / -100.0 / -99.7
+     - -94.5 / -100.3 / -98.7
+     - -94.5 / -99.5 / -98.5
+     - -94.5 / -100.6 / -98.7
+     - -90.6 / -90.9 / -91.6
+     - -88.4 / -96.5 / -96.8
+     - -98.7 / -98.5 / -98.0
+     - -98.6 / -98.5 / -98.1
+     - -67.7 / -81.4 / -89.2
+     - -94.8 / -99.9 / -97.9
+     - -94.5 / -99.5 / -98.5
    * - t0.25+
-     - -101.2 / -100.0 / -94.9
-     - -101.7 / -101.3 / -96.5
-     - -100.8 / -100.5 / -96.5
-     - -101.7 / -101.3 / -96.5
-     - -67.8 / -81.6 / -88.8
-     - -93.8 / -93.4 / -95.7
-     - -101.7 / -101.3 / -96.5
+     - -100.3 / -102.3 / -95.4
+     - -102.0 / -100.5 / -95.9
+     - -102.3 / -100.2 / -95.6
+     - -102.0 / -100.5 / -95.9
+     - -102.3 / -100.2 / -95.6
+     - -98.4 / -100.3 / -96.5
+     - -97.9 / -100.7 / -95.8
+     - -67.8 / -81.8 / -88.9
+     - -93.8 / -93.2 / -96.7
+     - -102.0 / -100.5 / -95.9
    * - t0.25-
-     - -97.1 / -98.2 / -98.4
-     - -97.3 / -97.5 / -97.5
-     - -97.8 / -98.2 / -96.9
-     - -97.3 / -97.5 / -97.5
-     - -67.9 / -81.5 / -88.0
-     - -92.5 / -97.8 / -97.9
-     - -97.3 / -97.5 / -97.5
+     - -96.4 / -98.8 / -98.0
+     - -97.3 / -99.0 / -98.4
+     - -97.0 / -99.1 / -97.7
+     - -97.3 / -99.0 / -98.4
+     - -97.0 / -99.1 / -97.7
+     - -96.7 / -97.9 / -97.2
+     - -97.9 / -97.7 / -97.9
+     - -67.9 / -81.7 / -88.0
+     - -92.3 / -98.1 / -97.8
+     - -97.3 / -99.0 / -98.4
+   * - t3fs/32
+     - -102.3 / -100.1 / -99.9
+     - -104.2 / -103.3 / -101.5
+     - -98.7 / -103.3 / -102.2
+     - -100.9 / -102.7 / -100.1
+     - -93.9 / -93.9 / -94.5
+     - -102.6 / -101.2 / -99.3
+     - -99.7 / -103.4 / -102.0
+     - -67.8 / -82.0 / -89.6
+     - -101.7 / -101.7 / -99.8
+     - -104.2 / -103.3 / -101.5
+   * - t5fs/32
+     - -103.7 / -104.5 / -102.5
+     - -102.0 / -106.1 / -102.0
+     - -104.3 / -103.8 / -100.9
+     - -101.7 / -104.6 / -102.5
+     - -97.4 / -101.0 / -99.2
+     - -101.6 / -105.2 / -102.2
+     - -102.0 / -101.8 / -102.9
+     - -67.9 / -81.8 / -89.6
+     - -107.2 / -104.2 / -100.7
+     - -102.0 / -106.1 / -102.0
    * - t0.31
-     - -97.5 / -98.4 / -95.8
-     - -98.8 / -97.8 / -96.3
-     - -97.9 / -98.1 / -96.1
-     - -91.7 / -97.3 / -97.7
-     - -67.8 / -81.6 / -89.5
-     - -95.9 / -95.8 / -96.3
-     - -98.8 / -97.8 / -96.3
+     - -98.6 / -96.5 / -95.2
+     - -97.1 / -96.5 / -95.4
+     - -98.6 / -97.3 / -95.7
+     - -90.5 / -89.9 / -91.0
+     - -90.2 / -91.9 / -91.0
+     - -98.8 / -98.8 / -96.9
+     - -98.7 / -101.0 / -97.4
+     - -67.8 / -81.7 / -89.2
+     - -96.4 / -94.6 / -94.9
+     - -97.1 / -96.5 / -95.4
    * - t0.40
-     - -92.5 / -96.6 / -96.5
-     - -92.7 / -98.9 / -98.4
-     - -92.5 / -97.9 / -97.4
-     - -92.9 / -92.9 / -92.5
-     - -67.8 / -81.6 / -88.8
-     - -99.3 / -97.7 / -96.7
-     - -92.7 / -98.9 / -98.4
+     - -92.9 / -96.8 / -96.6
+     - -92.8 / -98.1 / -96.5
+     - -92.8 / -97.2 / -96.5
+     - -87.1 / -97.3 / -96.5
+     - -90.3 / -97.6 / -95.9
+     - -94.5 / -101.0 / -100.7
+     - -96.5 / -102.0 / -100.7
+     - -67.8 / -81.6 / -88.5
+     - -99.2 / -97.9 / -97.5
+     - -92.8 / -98.1 / -96.5
 
-The gain-compensated skew form is the best skew statistic or within the
-scatter of the best at every frequency. It cancels residual gain exactly and
-reduces the window-phase noise by sin²w. The tone-cancelling form removes the
-window-phase noise for a single tone, but it reads residual gain as skew with
-a weight of tan w / w, so the gain loop's own noise reaches the skew loop
-through it, and near fs/4 it fails (-47 and -51 dBFS at 0.2485 and 0.2515 fs).
-It also needs the extra squarer of case 4 in the rules table below. The
-tone-cancelling gain form needs cos w to better accuracy than the ratio
-R-bar/P-bar of the same update provides (that ratio carries window-phase noise
-and second-order gain terms of its own), and any error turns into a quadratic
-lane pattern after the two prefix sums; it also reads skew as gain with a
-weight of w tan w. It was worse than the plain gain statistic for noise and at
-most tones. Per update, the 32 statistics cannot separate the 30 lane
-parameters and the two components of the window-phase noise, so every form we
-tried either keeps the noise or couples gain and skew.
+LS full does no better than the chosen pair. It lies within the scatter of
+the chosen figures at every tone, which confirms that the chosen statistics
+already lose nothing that an exact inverse would keep. LS cancel stays at the
+hidden image of the initial mismatch from about update 20 on; it is better
+than the chosen pair at 0.05 fs, where that image happens to be small, and
+worse at most other tones.
 
-On images the three schedules lie within the scatter of each other. The
-chosen one is best at 0.02, 0.10 and 0.13 fs, the 2-5/8 schedule at 0.31 and
-0.40 fs and for noise. The 2-5/8 schedule (with STEP_MAX 256) spends six
-updates at the offset step clamp, stays below the offset limit only from update
-24 to 27 against update 5, and ends 8 to 11 dB worse on tone offsets. For the
-noise offset it is better (-77.0 against -72.2 dBFS), because its slow early
-gears leave less noise behind. We chose the faster pull-in.
+The tone-cancelling forms used together (cancel / annih) drove the skew loop
+to its range limit at every tone from 0.05 fs upwards and for noise, and the
+gain loop as well at most of them. Each form on its own reads the other loop's
+parameter: the skew form reads the sum of neighbouring gains with weight
+sin²w, and the gain form reads the central difference of the delays with
+weight w sin w. With both loops on these forms, a first-order analysis per
+spatial frequency k of the lane pattern gives the loop eigenvalues ``1 ±
+tan(w) / tan(π k / 16)``, so the pair is stable for every k only below fs/32.
+A joint solution avoids that, but the two-by-two system it solves per spatial
+frequency is singular at the hidden combinations above and badly conditioned
+near them, and its best case is the LS cancel reference. A blend of the plain
+and the tone-cancelling forms, weighted by a measured tone likeness, would
+learn the hidden image at a reduced rate and so trade its initial error
+against the averaged window-phase term. It would land between the two bounds,
+and we did not run it.
+
+Each tone-cancelling form alone behaves as before. The skew form with the
+plain gain loop gains at 0.10 and 0.40 fs and near 3 fs/32 and 5 fs/32, loses
+for noise, and fails near fs/4, where it reads residual gain as skew with a
+weight of tan w / w. The gain form with the chosen skew loop gains near 3
+fs/32 and 5 fs/32 and loses for noise and at 0.05 fs. Neither is better than
+the chosen pair over the band.
+
+The gear schedules lie within the scatter of each other on images. The 2-5/8
+schedule (with STEP_MAX 256) spends six updates at the offset step clamp and
+ends 6 to 13 dB worse on tone offsets. For the noise offset it is better
+(-76.8 against -72.1 dBFS), because its slow early gears leave less noise
+behind. We chose the faster pull-in.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -1126,10 +1463,22 @@ Corner cases
      - -39.7
      - -84.1
      - 40, 0, 0
+   * - 5fs/32
+     - no spread test
+     - learned, learned, learned
+     - -34.2
+     - -80.6
+     - 40, 40, 40
+   * - 5fs/32
+     - LS cancel, no spread test
+     - learned, learned, learned
+     - -34.2
+     - -82.0
+     - 40, 40, 40
    * - fs/16+101kHz
      - chosen
      - offset tone, learned, learned
-     - -70.9
+     - -71.1
      - -42.0
      - 0, 40, 40
    * - fs/16+101kHz
@@ -1153,74 +1502,78 @@ Corner cases
    * - -0.6 dBFS
      - chosen
      - learned, learned, learned
-     - -76.7
-     - -97.0
+     - -73.0
+     - -97.9
      - 40, 40, 40
    * - -0.6 dBFS
      - discard at level
      - learned, spread, spread
-     - -42.4
-     - -101.1
+     - -42.8
+     - -85.2
      - 40, 1, 1
    * - skew step
      - chosen
      - learned, learned, learned
-     - -66.0
-     - -98.3
+     - -65.0
+     - -97.4
      - 40, 40, 40
    * - skew step
      - offset step mean >> 4
      - learned, learned, learned
-     - -66.1
-     - -108.1
+     - -65.1
+     - -105.2
      - 40, 40, 40
    * - TDD+AGC
      - chosen
      - learned, learned, learned
-     - -68.0
-     - -96.4
+     - -57.2
+     - -93.8
      - 40, 40, 40
    * - TDD+AGC
      - global gear
      - learned, learned, learned
-     - -68.0
-     - -96.4
+     - -57.2
+     - -93.8
      - 40, 40, 40
    * - t0.13 W=14
      - chosen
      - learned, learned, learned
      - -64.0
-     - -85.6
+     - -85.9
      - 40, 40, 40
    * - t0.40 W=14
      - chosen
      - learned, learned, learned
-     - -64.6
-     - -85.6
+     - -68.5
+     - -86.0
      - 40, 40, 40
    * - clip+DC
      - chosen
      - learned, learned, learned
-     - -72.6
-     - -80.8
+     - -74.1
+     - -80.9
      - 40, 40, 40
    * - clip+DC
      - global gear
      - learned, learned, learned
-     - -72.6
-     - -80.8
+     - -74.1
+     - -80.9
      - 40, 40, 40
 
 The freezes act as intended. A tone on 3 fs/16 freezes the offset loop on the
 offset test and the gain and skew loops on the spread test, so nothing is
 learned and the spurs stay at the level of the initial mismatch. At 0.49 fs
-the skew loop is frozen (near fs/2) while offset and gain learn, and the image
-stays at -46.5 dBFS from the unlearned skew. The fs/2 tone of 48 LSB trips the
-offset test, and the spread test holds gain and skew, because the lane offsets
-are comparable with the tone. A tone on 5 fs/32 freezes gain and skew on the
-spread test while the offset loop learns. With receive gaps, AGC steps and
-``adc_valid`` drops the result lies within the scatter of t0.13 (-68.5
-against -72.5 dBFS image, -96.0 against -99.2 dBFS offset).
+the skew loop is frozen (near fs/2) while offset and gain learn, and the
+image stays at -46.6 dBFS from the unlearned skew. The fs/2 tone of 48 LSB
+trips the offset test, and the spread test holds gain and skew, because the
+lane offsets are comparable with the tone. A tone exactly on 5 fs/32 freezes
+gain and skew on the spread test while the offset loop learns, and the image
+stays at -39.7 dBFS. Without the spread test the chosen loops and the LS
+cancel reference drive the gains to their limits there (see *Window-phase
+limit*), so the spread test stays. The TDD+AGC case ends 17 dB worse than
+t0.13 (-57.2 against -74.0 dBFS), which its own bound explains: the gaps and
+drops change the window phases, and the bound of this run is -57.7 dBFS. The
+-0.6 dBFS and clip+DC cases, also at 0.13 fs, lie close to t0.13.
 
 .. list-table:: Rules for known failure cases
    :header-rows: 1
@@ -1233,16 +1586,16 @@ against -72.5 dBFS image, -96.0 against -99.2 dBFS offset).
      - The coefficient vector is made to sum to exactly zero after every
        update (*Steps and commit*)
      - With the zero-sum step formed by mean subtraction alone, the common
-       offset drifted by 15.75 offset LSB in 40 updates (skew step case),
-       about 0.39 LSB per update; at about 1,850 updates per second it would
-       reach the clamp in about 6 s. With the rule it stays at zero.
+       offset drifted by 21.1 offset LSB in 40 updates (skew step case),
+       about 0.53 LSB per update; at about 1,850 updates per second it would
+       reach the clamp in about 4 s. With the rule it stays at zero.
    * - 2
      - Concentration test with CONC_SHIFT (*Update tests*)
      - 101 kHz above fs/16, the test holds the offset loop in every update.
        From calibrated coefficients the offset spur stays at -77.6 dBFS
        (the accuracy of the preload) while without the test the loop learns
-       the beat pattern and reaches -62.6 dBFS. From zero coefficients
-       nothing can be learned and the spur stays at -42.0 dBFS, against -56.6
+       the beat pattern and reaches -61.2 dBFS. From zero coefficients
+       nothing can be learned and the spur stays at -42.0 dBFS, against -56.2
        dBFS of false learning without the test. Neither main tones nor noise
        tripped the test.
    * - 3
@@ -1250,13 +1603,14 @@ against -72.5 dBFS image, -96.0 against -99.2 dBFS offset).
        (*Level saturation*)
      - With a tone at -0.6 dBFS, discarding windows that reach the level
        froze gain and skew on the spread test after one update and left the
-       image at -42.4 dBFS. Saturation reached -75.6 dBFS.
+       image at -42.8 dBFS. Saturation reached -73.0 dBFS.
    * - 4
-     - The window takes the pair (15, 0) on the low side of lane 0, and the
-       chosen skew statistic uses only the fifteen pairs inside a word, so no
-       17th square is needed (*Window products*, *Skew loop*)
-     - The tone-cancelling form, which would need the extra square, was not
-       chosen (see *Candidates*).
+     - The chosen skew statistic uses only the fifteen pairs inside a word,
+       and the gain statistic uses only the lane powers, so the unsquared
+       sample v[16] enters only through R[15] in SR and the tests
+       (*Window products*, *Skew loop*)
+     - The fifteen differences within a word fix the sixteen delays up to
+       their mean, which the loop holds at zero anyway.
    * - 5
      - One gear count per loop, advanced only by learned updates and set to
        the final gear after a successful RESTORE (*Gear schedule*)
@@ -1265,6 +1619,12 @@ against -72.5 dBFS image, -96.0 against -99.2 dBFS offset).
        one gear count per loop and with a shared one. The rule stands on
        its reason: a loop that was frozen must not resume in a slow gear
        with an unlearned error.
+   * - 6
+     - The spread test freezes gain and skew for a window phase held near a
+       multiple of fs/32, odd multiples included (*Update tests*)
+     - Exactly on 5 fs/32, without the test, the chosen loops and the LS
+       cancel reference drove the gains to their limits. Away from the
+       multiples the test never fired on a main tone or on noise.
 
 .. list-table:: First-order theory against the FFT of the corrected output (dBFS, after update 40)
    :header-rows: 1
@@ -1275,45 +1635,55 @@ against -72.5 dBFS image, -96.0 against -99.2 dBFS offset).
      - Offset, theory
      - Offset, FFT
    * - t0.02
-     - -70.8
-     - -70.8
-     - -96.9
-     - -96.6
-   * - t0.05
-     - -59.5
-     - -59.6
+     - -68.3
+     - -68.4
      - -99.2
+     - -98.7
+   * - t0.05
+     - -63.6
+     - -63.6
+     - -98.6
      - -98.6
    * - t0.10
-     - -66.0
-     - -66.0
-     - -98.3
-     - -98.8
+     - -65.0
+     - -65.0
+     - -97.4
+     - -97.3
    * - t0.13
-     - -73.6
-     - -73.6
-     - -99.6
-     - -99.5
+     - -75.4
+     - -75.4
+     - -98.5
+     - -98.4
    * - t0.25+
      - -59.8
      - -59.8
-     - -96.3
-     - -95.8
+     - -95.5
+     - -95.3
    * - t0.25-
      - -57.6
      - -57.6
-     - -95.6
-     - -95.8
+     - -97.4
+     - -97.4
+   * - t3fs/32
+     - -69.9
+     - -69.9
+     - -102.1
+     - -101.7
+   * - t5fs/32
+     - -72.3
+     - -72.3
+     - -101.0
+     - -100.5
    * - t0.31
-     - -59.2
-     - -59.2
-     - -95.9
-     - -95.9
+     - -59.4
+     - -59.5
+     - -95.2
+     - -95.5
    * - t0.40
-     - -55.1
-     - -55.1
-     - -99.1
-     - -99.4
+     - -55.4
+     - -55.4
+     - -97.1
+     - -97.2
    * - on 3fs/16
      - -41.1
      - -41.1
@@ -1335,65 +1705,65 @@ against -72.5 dBFS image, -96.0 against -99.2 dBFS offset).
      - -84.1
      - -83.2
    * - fs/16+101kHz
-     - -70.9
-     - -70.9
+     - -71.1
+     - -71.1
      - -42.0
      - -42.0
    * - fs/16+101kHz preload
      - -74.2
-     - -74.1
+     - -74.2
      - -77.6
      - -77.6
    * - -0.6 dBFS
-     - -76.7
-     - -77.1
-     - -97.0
-     - -96.9
+     - -73.0
+     - -73.2
+     - -97.9
+     - -97.9
    * - skew step
-     - -66.0
-     - -66.0
-     - -98.3
-     - -98.6
+     - -65.0
+     - -65.0
+     - -97.4
+     - -97.8
    * - TDD+AGC
-     - -68.0
-     - -68.0
-     - -96.4
-     - -96.4
+     - -57.2
+     - -57.2
+     - -93.8
+     - -93.7
    * - t0.13 W=14
      - -64.0
      - -64.0
-     - -85.6
-     - -85.6
+     - -85.9
+     - -85.8
    * - t0.40 W=14
-     - -64.6
-     - -64.6
-     - -85.6
-     - -85.5
+     - -68.5
+     - -68.2
+     - -86.0
+     - -86.0
    * - clip+DC
-     - -72.6
-     - -72.7
-     - -80.8
+     - -74.1
+     - -74.1
+     - -80.9
      - -80.9
 
 The FFT of the bit-exact corrected output agrees with the first-order
 figures to within 0.1 dB for every image figure of the main tones and to
-within 1.2 dB for offset spurs, which lie near -100 dBFS. The fs/2 and 5
+within about 1 dB for offset spurs, which lie near -100 dBFS. The fs/2 and 5
 fs/32 cases differ more, because the FFT needs a coherent tone, which moves
 them off the exact frequencies on which images and tone coincide.
 
 Monitor defaults
 ~~~~~~~~~~~~~~~~
 
-In the last ten updates of the main cases the largest offset step was 1
-(8 for noise), the largest gain step 9 to 15 (27 for noise) and the largest
-skew step 9 to 99 from 0.10 fs upwards, 461 at 0.05 fs and the clamp (1024)
-at 0.02 fs, where the skew loop sees heavy window-phase noise but its error
-costs little image. With CONV_THRESHOLD 64 and CONV_COUNT 4 the offset and
-gain loops report CONVERGED in every main case, and the skew loop from 0.13
-fs upwards; it does not report it at 0.02 to 0.10 fs or for noise. In the
-first updates every loop steps at its clamp, so a DIV_THRESHOLD below
-STEP_MAX would report a divergence during normal pull-in; the chosen 1024
-leaves DIVERGED to a coefficient held at its range limit.
+In the last ten updates of the main cases the largest offset step was 1 (8 for
+noise), the largest gain step 3 to 15 (27 for noise) and the largest skew step
+8 to 98 from 0.10 fs upwards, 371 at 0.05 fs and the clamp (1024) at 0.02 fs,
+where the skew loop sees the window-phase term with little sensitivity but its
+error costs little image. With CONV_THRESHOLD 64 and CONV_COUNT 4 the offset
+and gain loops report CONVERGED in every main case, and the skew loop from
+0.13 fs upwards; it does not report it at 0.02 to 0.10 fs or for noise. In the
+first updates every loop steps at its clamp, so a DIV_THRESHOLD below STEP_MAX
+would report a divergence during normal pull-in; the chosen 1024 leaves
+DIVERGED to a coefficient held at its range limit.
 
 Targets
 ~~~~~~~
@@ -1408,22 +1778,23 @@ Targets
      - Verdict
    * - Offset spurs, -1 dBFS tones 0.02 to 0.40 fs
      - -85 dBFS
-     - -96.4 to -99.7
+     - -95.4 to -102.0
      - met
    * - Offset spurs, -6 dBFS noise 0.05 to 0.40 fs
      - -85 dBFS
-     - -72.2
+     - -72.1
      - missed by 13 dB
    * - Image spurs, -1 dBFS tones 0.02 to 0.40 fs
      - -72 dBFS
-     - -55.3 to -74.3
-     - missed by up to 17 dB (0.40 fs); met at 0.02 and 0.13 fs
+     - -55.6 to -74.0
+     - missed by up to 16 dB (0.40 fs); met at 0.13 fs and 5 fs/32
    * - Image spurs, -6 dBFS noise 0.05 to 0.40 fs
      - -72 dBFS
      - -59.4
-     - missed by 13 dB
+     - missed by 13 dB; the estimation bound of the statistics is -61.8 dBFS
 
 The figures are means over updates 31 to 40 of the study. The cases 0.25 fs
 ± 0.6 % and 0.31 fs lie within ±0.5 % fs of 4 fs/16 and 5 fs/16 and are
 outside the specified conditions, but we ran and report them with the others.
-
+The image targets are out of reach of the specified statistics at W = 12
+within 40 updates (*Window-phase limit*).

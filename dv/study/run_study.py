@@ -77,8 +77,8 @@ def clip_events(words=12_000_000):
 DETUNE = 1e-5 * np.sqrt(2.0)
 
 MAIN_TONES = [("t0.02", 0.02), ("t0.05", 0.05), ("t0.10", 0.10), ("t0.13", 0.13),
-              ("t0.25+", 0.25 * 1.006), ("t0.25-", 0.25 * 0.994), ("t0.31", 0.31),
-              ("t0.40", 0.40)]
+              ("t0.25+", 0.25 * 1.006), ("t0.25-", 0.25 * 0.994), ("t3fs/32", 3 / 32),
+              ("t5fs/32", 5 / 32), ("t0.31", 0.31), ("t0.40", 0.40)]
 
 
 def corner_cases():
@@ -109,6 +109,13 @@ CANDIDATES = {
     "gaincomp/plain": dict(skew_stat="gaincomp", gain_stat="plain"),
     "cancel/plain": dict(skew_stat="cancel", gain_stat="plain"),
     "gaincomp/annih": dict(skew_stat="gaincomp", gain_stat="annih"),
+    "cancel/annih": dict(skew_stat="cancel", gain_stat="annih"),
+}
+
+# Double-precision references, meaningful for a single tone only
+REFERENCES = {
+    "LS full": dict(joint="ls_full"),
+    "LS cancel": dict(joint="ls_cancel"),
 }
 
 
@@ -164,6 +171,138 @@ def fft_check(case, cal, mismatch, words=1 << 14):
     return dict(image_dbfs=float(image), offset_dbfs=float(offset), freq=freq)
 
 
+# Corner cases with a tone away from k fs/32, where the first-order bound applies
+BOUND_CORNERS = ("fs/16+101kHz", "-0.6 dBFS", "skew step", "TDD+AGC",
+                 "t0.13 W=14", "t0.40 W=14", "clip+DC")
+
+
+def blind_response(freq_fs):
+    """Lane errors that one unit of each window-phase component leaves in an exact inverse.
+
+    The inverse solves the tone statistics for the thirty relative gains and
+    delays, the tone amplitude and the tone frequency. The window-phase term is
+    not a parameter, so whatever of it the statistics cannot tell from a
+    mismatch ends up in the solution.
+    """
+    w = 2 * np.pi * freq_fs
+    zero = np.zeros(2 * tl.LANES)
+    basis = np.linalg.svd(np.ones((1, tl.LANES)))[2][1:].T
+    step = 1e-6
+    columns = []
+    for part in (0, 1):
+        for k in range(tl.LANES - 1):
+            d = np.zeros(2 * tl.LANES)
+            d[part * tl.LANES:(part + 1) * tl.LANES] = basis[:, k] * step
+            columns.append((tl.tone_statistics(d, w) - tl.tone_statistics(-d, w)) / (2 * step))
+    columns.append((tl.tone_statistics(zero, w, amplitude=1 + step)
+                    - tl.tone_statistics(zero, w, amplitude=1 - step)) / (2 * step))
+    columns.append((tl.tone_statistics(zero, w + step) - tl.tone_statistics(zero, w - step))
+                   / (2 * step))
+    jacobian = np.column_stack(columns)
+    phase = np.column_stack([tl.tone_statistics(zero, w, phase_sum=1.0, windows=0.0),
+                             tl.tone_statistics(zero, w, phase_sum=1j, windows=0.0)])
+    coords = np.linalg.solve(jacobian, phase)[:2 * (tl.LANES - 1)]
+    half = tl.LANES - 1
+    return basis @ coords[:half], basis @ coords[half:]
+
+
+def tone_bound(case, updates):
+    """Image left by the window-phase term after ideal averaging of all updates.
+
+    The statistics are normalised to a mean lane power of one, where a window
+    phase sum S over N windows enters as 2 S / N.
+    """
+    gain_unit, delay_unit = blind_response(case.freq_fs)
+    w16 = 2 * np.pi * case.freq_fs * tl.LANES
+    sums = []
+    for data in updates:
+        words = data.window_words + data.start - 1
+        sums.append(2 * np.exp(2j * w16 * words).sum() / words.size)
+    mean = np.mean(sums)
+    gain = gain_unit @ np.array([mean.real, mean.imag])
+    delay = delay_unit @ np.array([mean.real, mean.imag])
+    realised = tl.image_spur_dbfs(gain, delay, case.freq_fs, case.level_dbfs)
+
+    # The same for window phases drawn at random, as a median over draws
+    rng = np.random.default_rng(11)
+    scale = np.sqrt(2.0 / (updates[0].window_words.size * len(updates)))
+    draws = []
+    for _ in range(400):
+        s = scale * rng.standard_normal(2)
+        draws.append(tl.image_spur_dbfs(gain_unit @ s, delay_unit @ s, case.freq_fs,
+                                        case.level_dbfs))
+    return dict(realised=float(realised), random_median=float(np.median(draws)),
+                phase_rms=float(np.sqrt(np.mean(np.abs(sums) ** 2)) / 2
+                                * np.sqrt(updates[0].window_words.size)))
+
+
+def noise_bound(case, updates, points=64):
+    """Image left by the best unbiased estimate from the statistics, band noise.
+
+    Every window is taken as an independent Gaussian vector of seventeen
+    samples. The covariance of its 32 products follows from the noise
+    autocorrelation, and the Fisher information of all windows of all updates
+    gives the smallest covariance of the lane gains and delays that any
+    unbiased estimator can reach.
+    """
+    lo, hi = case.noise_band
+
+    def corr(lag):
+        lag = np.asarray(lag, dtype=np.float64)
+        safe = np.where(lag == 0, 1.0, lag)
+        value = (np.sin(2 * np.pi * hi * safe) - np.sin(2 * np.pi * lo * safe)) \
+            / (2 * np.pi * (hi - lo) * safe)
+        return np.where(lag == 0, 1.0, value)
+
+    def means(x):
+        g = np.append(x[:tl.LANES], x[0])
+        t = np.append(x[tl.LANES:2 * tl.LANES], x[tl.LANES])
+        amp = 1 + g
+        pos = np.arange(tl.LANES + 1) + t
+        out = [amp[l] ** 2 for l in range(tl.LANES)]
+        out += [amp[l] * amp[l + 1] * corr(pos[l + 1] - pos[l]) for l in range(tl.LANES)]
+        return np.array(out) * (1 + x[-1])
+
+    pairs = [(l, l) for l in range(tl.LANES)] + [(l, l + 1) for l in range(tl.LANES)]
+    lag = np.arange(tl.LANES + 1)
+    r = corr(np.abs(lag[:, None] - lag[None, :]))
+    cov = np.array([[r[a, c] * r[b, d] + r[a, d] * r[b, c] for c, d in pairs] for a, b in pairs])
+    basis = np.linalg.svd(np.ones((1, tl.LANES)))[2][1:].T
+    step = 1e-6
+    columns = []
+    for part in (0, 1):
+        for k in range(tl.LANES - 1):
+            d = np.zeros(2 * tl.LANES + 1)
+            d[part * tl.LANES:(part + 1) * tl.LANES] = basis[:, k] * step
+            columns.append((means(d) - means(-d)) / (2 * step))
+    d = np.zeros(2 * tl.LANES + 1)
+    d[-1] = step
+    columns.append((means(d) - means(-d)) / (2 * step))
+    jacobian = np.column_stack(columns)
+    windows = updates[0].window_words.size * len(updates)
+    fisher = windows * jacobian.T @ np.linalg.solve(cov, jacobian)
+    bound = np.linalg.inv(fisher)[:-1, :-1]
+    half = tl.LANES - 1
+    to_lanes = np.zeros((2 * tl.LANES, 2 * half))
+    to_lanes[:tl.LANES, :half] = basis
+    to_lanes[tl.LANES:, half:] = basis
+    lane_cov = to_lanes @ bound @ to_lanes.T
+    power = np.zeros(tl.LANES)
+    dft = np.exp(-2j * np.pi * np.outer(np.arange(tl.LANES), np.arange(tl.LANES)) / tl.LANES)
+    for f in np.linspace(lo, hi, points):
+        mix = np.hstack([np.eye(tl.LANES), 1j * 2 * np.pi * f * np.eye(tl.LANES)])
+        err_cov = mix @ lane_cov @ mix.conj().T
+        power += np.real(np.einsum("kl,lm,km->k", dft, err_cov, dft.conj())) / tl.LANES ** 2
+    power /= points
+    return dict(realised=float(case.level_dbfs + 10 * np.log10(power[1:].max())))
+
+
+def estimation_bound(case, updates):
+    if case.freq_fs is None:
+        return noise_bound(case, updates)
+    return tone_bound(case, updates)
+
+
 def run_case(job):
     case_name, kind, configs, do_fft = job
     case = build_case_by_name(case_name)
@@ -185,6 +324,8 @@ def run_case(job):
         if do_fft and case.freq_fs is not None and label.endswith("*"):
             entry["fft"] = fft_check(case, cal, updates[-1].mismatch)
         results[label] = entry
+    if kind == "main" or case_name in BOUND_CORNERS:
+        results["bound"] = estimation_bound(case, updates)
     return case_name, kind, results, dict(build_s=built, total_s=time.time() - started)
 
 
@@ -207,12 +348,18 @@ def jobs(chosen: tl.Config):
     main = ["noise"] + [label for label, _ in MAIN_TONES]
     for name in main:
         configs = [(label, replace(chosen, **kw)) for label, kw in CANDIDATES.items()]
+        if name != "noise":
+            configs += [(label, replace(chosen, **kw)) for label, kw in REFERENCES.items()]
         configs += [(f"gear {label}", replace(chosen, steps=value))
                     for label, value in GEARS.items()]
         configs.append(("chosen*", chosen))
         out.append((name, "main", configs, True))
     for case in corner_cases():
         configs = [("chosen*", chosen)]
+        if case.name == "5fs/32":
+            configs.append(("no spread test", replace(chosen, spread_test=False)))
+            configs.append(("LS cancel, no spread test",
+                            replace(chosen, spread_test=False, joint="ls_cancel")))
         if case.name == "-0.6 dBFS":
             configs.append(("discard at level", replace(chosen, saturate_tap=False)))
         if case.name.startswith("fs/16+101kHz"):
@@ -244,6 +391,10 @@ def write_report(results, path):
     for name, (kind, entries, timing) in results.items():
         lines.append(f"case {name} ({kind}), stimulus built in {timing['build_s']:.0f} s")
         for label, entry in entries.items():
+            if label == "bound":
+                figures = " ".join(f"{key} {fmt(value)}" for key, value in entry.items())
+                lines.append(f"  {'bound':24s} {figures}")
+                continue
             pick = " ".join(f"u{n}:{fmt(i)}/{fmt(o)}" for n, (i, o) in entry["pick"].items())
             reasons = entry["reasons"][-1]
             fft = entry.get("fft")
@@ -288,12 +439,15 @@ def write_rst(results, path):
         out += list_table(f"{what} of the chosen algorithm (dBFS) after n updates",
                           ["Case"] + [f"n = {n}" for n in updates]
                           + ["31..40 mean", "31..40 worst"], rows)
-    labels = list(CANDIDATES) + [f"gear {g}" for g in GEARS] + ["chosen*"]
+    labels = list(CANDIDATES) + list(REFERENCES) + [f"gear {g}" for g in GEARS] + ["chosen*"]
     for key, what in (("image_dbfs", "Image spur"), ("offset_dbfs", "Offset spur")):
         rows = []
         for name, entries in main:
             cells = []
             for label in labels:
+                if label not in entries:
+                    cells.append("n/a")
+                    continue
                 rows_of = entries[label]["rows"]
                 mean, _ = late(entries[label], key)
                 cells.append(f"{fmt(rows_of[9][key])} / {fmt(rows_of[19][key])} / "
@@ -303,8 +457,21 @@ def write_rst(results, path):
                           "updates 31 to 40", ["Case"] + [label.rstrip("*") for label in labels],
                           rows)
     rows = []
+    for name, entries in main + [(n, e) for n, e in corner if n in BOUND_CORNERS]:
+        bound = entries["bound"]
+        mean, _ = late(entries["chosen*"], "image_dbfs")
+        rows.append([name, fmt(bound["realised"]),
+                     fmt(bound["random_median"]) if "random_median" in bound else "n/a",
+                     f"{bound['phase_rms']:.2f}" if "phase_rms" in bound else "n/a",
+                     fmt(mean)])
+    out += list_table("Estimation bound of the image spur after 40 updates (dBFS)",
+                      ["Case", "Bound, this run", "Bound, random window phases",
+                       "rms of S over sqrt(N)", "Chosen, 31..40 mean"], rows)
+    rows = []
     for name, entries in corner:
         for label, entry in entries.items():
+            if label == "bound":
+                continue
             final = entry["rows"][-1]
             rows.append([name, label.rstrip("*"), reason_text(final["reasons"]),
                          fmt(final["image_dbfs"]), fmt(final["offset_dbfs"]),

@@ -94,9 +94,11 @@ class Config:
     div_count: int = 8
     skew_stat: str = "gaincomp"      # plain, gaincomp, cancel
     gain_stat: str = "plain"         # plain, annih
+    joint: str = ""                  # ls_full, ls_cancel: double-precision references for a tone
     saturate_tap: bool = True        # False: discard windows that reach the level
     offset_zero_sum: bool = True     # False: plain mean subtraction with >> 4
     conc_detector: bool = True
+    spread_test: bool = True
     gear_per_loop: bool = True
     dither: bool = True              # False: steps rounded towards minus infinity
 
@@ -186,19 +188,19 @@ def build_update(case: Case, cfg: Config, update: int, start: int, window_index:
     found = 0
     while found < n_windows:
         spacings = lfsr_spacings(window_index + chunk // 32 + 8)
-        data, valid, rx = _convert(case, signal, first - 1, chunk + 2)
-        ok = word_ok(case.events, first - 1, chunk + 2, cfg, valid, rx)
+        data, valid, rx = _convert(case, signal, first - 1, chunk + 3)
+        ok = word_ok(case.events, first - 1, chunk + 3, cfg, valid, rx)
         rawclip = converter.raw_clip(data) & valid
 
         # Word w sits at index w - first + 1 and needs its neighbours to be good
-        qualified = np.zeros(chunk + 2, dtype=bool)
+        qualified = np.zeros(chunk + 3, dtype=bool)
         qualified[1:-1] = ok[:-2] & ok[1:-1] & ok[2:]
         last = None
         while found < n_windows and cycle < first + chunk:
             index = cycle - first + 1
-            if qualified[index]:
+            if qualified[index] and qualified[index + 1]:
                 words.append(cycle - (start - 1))
-                clips += int(rawclip[index - 1] or rawclip[index])
+                clips += int(rawclip[index] or rawclip[index + 1])
                 found += 1
                 last = cycle
             cycle += int(spacings[window_index])
@@ -209,8 +211,8 @@ def build_update(case: Case, cfg: Config, update: int, start: int, window_index:
         first += chunk
     span = np.concatenate(spans)
     qualified = np.concatenate(masks)
-    qualified[0] = False              # guard word before the first window
-    qualified[-1] = False             # word after the last window
+    qualified[0] = False              # word before the first candidate
+    qualified[-1] = False             # word n+1 of the last window
     end = start - 1 + span.shape[0] - 1
     return UpdateData(start=start, end=end, span=span, qualified=qualified,
                       window_words=np.array(words, dtype=np.int64), clip_windows=clips,
@@ -269,34 +271,17 @@ class LoopState:
     learned: bool = False
 
 
-@dataclass
-class Statistics:
-    P: list
-    R: list
-    Px: int                            # lane 15 of word n-1 squared (cancel form only)
-    M: list
-    C: int
-    clips: int
-    N: int
-    block_sum: int
-    block_sq: int
-    blocks: int
-
-
 def window_statistics(taps: np.ndarray, level: int, saturate: bool):
+    """Lane powers and neighbour products of the windows, v[16] is lane 0 of word n+1."""
     if saturate:
         taps = np.clip(taps, -level, level)
         keep = np.ones(taps.shape[0], dtype=bool)
     else:
         keep = ~np.any(np.abs(taps) >= level, axis=1)
     t = taps[keep]
-    lanes = t[:, 1:]
-    P = (lanes * lanes).sum(axis=0)
-    R = np.empty(LANES, dtype=np.int64)
-    R[:15] = (lanes[:, :15] * lanes[:, 1:]).sum(axis=0)
-    R[15] = (t[:, 0] * t[:, 1]).sum()
-    Px = int((t[:, 0] * t[:, 0]).sum())
-    return [int(v) for v in P], [int(v) for v in R], Px, int(keep.sum())
+    P = (t[:, :LANES] * t[:, :LANES]).sum(axis=0)
+    R = (t[:, :LANES] * t[:, 1:]).sum(axis=0)
+    return [int(v) for v in P], [int(v) for v in R], int(keep.sum())
 
 
 def span_statistics(data: UpdateData, offset, gain, skew, level: int, saturate: bool):
@@ -304,10 +289,10 @@ def span_statistics(data: UpdateData, offset, gain, skew, level: int, saturate: 
     y = correct_stream(data.span, offset, gain, skew)
     s = np.maximum(y >> 1, -TAP_LIMIT)
 
-    # Windows: lane 15 of word n-1 and lanes 0..15 of word n
+    # Windows: lanes 0..15 of word n and lane 0 of word n+1
     n = data.window_words
-    taps = np.concatenate([s[n - 1, 15:16], s[n]], axis=1)
-    P, R, Px, used = window_statistics(taps, level, saturate)
+    taps = np.concatenate([s[n], s[n + 1, 0:1]], axis=1)
+    P, R, used = window_statistics(taps, level, saturate)
 
     # Lane means over the first 2^18 qualified words
     sel = np.nonzero(data.qualified)[0][:MEAN_WORDS_MAX]
@@ -317,7 +302,7 @@ def span_statistics(data: UpdateData, offset, gain, skew, level: int, saturate: 
     blocks = min(sel.size // BLOCK_WORDS, BLOCKS_MAX)
     pair = (s[sel[:blocks * BLOCK_WORDS], 0] - s[sel[:blocks * BLOCK_WORDS], 1]).astype(np.int64)
     a = pair.reshape(blocks, BLOCK_WORDS).sum(axis=1) >> 7
-    return P, R, Px, used, M, int(sel.size), int(a.sum()), int((a * a).sum()), blocks
+    return P, R, used, M, int(sel.size), int(a.sum()), int((a * a).sum()), blocks
 
 
 class Calibrator:
@@ -339,7 +324,7 @@ class Calibrator:
     def run_update(self, data: UpdateData):
         cfg = self.cfg
         level = 2 * cfg.qual_level
-        P, R, Px, n_used, M, C, bsum, bsq, blocks = span_statistics(
+        P, R, n_used, M, C, bsum, bsq, blocks = span_statistics(
             data, self.offset, self.gain, self.skew, level, cfg.saturate_tap)
         SP, SR, SM = sum(P), sum(R), sum(M)
         W = cfg.log_windows
@@ -362,6 +347,7 @@ class Calibrator:
         spread_limit = SP >> cfg.spread_shift
         spread = max(abs(16 * p - SP) for p in P) > spread_limit or \
             max(abs(16 * r - SR) for r in R) > spread_limit
+        spread &= cfg.spread_test
         nyquist = (SP + SR) << cfg.nyquist_shift < SP
         near_dc = (SP - SR) << cfg.dc_shift < SP
 
@@ -381,10 +367,14 @@ class Calibrator:
         errors = [None, None, None]
         if reasons[0] == LEARNED:
             errors[0] = [asr(16 * m - SM, lead(C) - 1) for m in M]
-        if reasons[1] == LEARNED:
-            errors[1] = self.gain_error(P, R, SP, SR)
-        if reasons[2] == LEARNED:
-            errors[2] = self.skew_error(P, R, Px, SP, SR)
+        if cfg.joint and (reasons[1] == LEARNED or reasons[2] == LEARNED):
+            gain_ref, skew_ref = least_squares_errors(P, R, cfg.joint == "ls_cancel")
+            errors[1], errors[2] = gain_ref, skew_ref
+        else:
+            if reasons[1] == LEARNED:
+                errors[1] = self.gain_error(P, R, SP, SR)
+            if reasons[2] == LEARNED:
+                errors[2] = self.skew_error(P, R, SP, SR)
 
         vectors = [self.offset, self.gain, self.skew]
         steps_taken = [0, 0, 0]
@@ -450,15 +440,16 @@ class Calibrator:
             return [asr(SP - 16 * p, shift) for p in P]
         A = [mP * r for r in R]
         B = [mR * p for p in P]
-        G = [2 * B[l] - A[l - 1] - A[l] for l in range(15)]       # A[-1] is the (15, 0) pair
+
+        # Second differences at lanes 1..15, where R[15] reaches lane 0 of word n+1
         D = [0] * LANES
-        for l in range(15):
-            D[l + 1] = D[l] - G[l]
+        for l in range(1, LANES):
+            D[l] = D[l - 1] - (2 * B[l] - A[l - 1] - A[l])
         mean = sum(D) >> 4
         D = [d - mean for d in D]
         H = [0] * LANES
         for l in range(1, LANES):
-            H[l] = H[l - 1] + D[l]
+            H[l] = H[l - 1] + D[l - 1]
         mean = sum(H) >> 4
         e = [h - mean for h in H]
         if mR > 0:
@@ -466,7 +457,7 @@ class Calibrator:
         shift = lead(abs(mP * mR)) + E - 20
         return [asr(v, shift) for v in e]
 
-    def skew_error(self, P, R, Px, SP, SR):
+    def skew_error(self, P, R, SP, SR):
         cfg = self.cfg
         E, mP, mR = self.mantissas(SP, SR)
         if cfg.skew_stat == "plain":
@@ -476,11 +467,10 @@ class Calibrator:
             q = [2 * mP * R[l] - mR * (P[l] + P[l + 1]) for l in range(15)]
             scale = mP
         else:
-            # rho R_l - (P_l + P_l+1) / 2, with the (15, 0) pair and its extra square
+            # rho R_l - (P_l + P_l+1) / 2 on the fifteen pairs inside the word
             full = [2 * mR * R[l] - mP * (P[l] + P[l + 1]) for l in range(15)]
-            full.append(2 * mR * R[15] - mP * (Px + P[0]))
-            mean = sum(full) >> 4
-            q = [v - mean for v in full[:15]]
+            mean = (sum(full) * 4369) >> 16
+            q = [v - mean for v in full]
             scale = mP
         p = [0] * LANES
         for l in range(15):
@@ -498,6 +488,61 @@ class Calibrator:
             return [asr(v, shift) for v in e]
         shift = lead(mP * (mP - mR)) + E - 20
         return [asr(v, shift) for v in e]
+
+
+# Double-precision least-squares references for a single tone
+
+
+def tone_statistics(x, w, amplitude=1.0, phase_sum=0j, windows=2.0):
+    """Window statistics of a tone with relative gains x[:16] and delays x[16:] (Ts)."""
+    g = np.append(x[:LANES], x[0])
+    t = np.append(x[LANES:], x[LANES])
+    phase = w * (np.arange(LANES + 1) + t)
+    amp = amplitude * (1 + g)
+
+    def product(a, b):
+        return amp[a] * amp[b] * (windows * np.cos(phase[b] - phase[a])
+                                  + (phase_sum * np.exp(1j * (phase[a] + phase[b]))).real) / 2
+
+    return np.array([product(l, l) for l in range(LANES)]
+                    + [product(l, l + 1) for l in range(LANES)])
+
+
+def least_squares_errors(P, R, cancel: bool):
+    """Loop errors from the exact first-order inverse of the tone statistics.
+
+    The statistics are normalised to a mean lane power of one. Tone amplitude
+    and frequency are nuisance parameters; with cancel the two window-phase
+    components are nuisance parameters as well, and the minimum-norm solution
+    leaves the directions they hide at zero.
+    """
+    stats = np.array(P + R, dtype=np.float64) / (sum(P) / LANES)
+    w = float(np.arccos(np.clip(sum(R) / sum(P), -1.0, 1.0)))
+    zero = np.zeros(2 * LANES)
+    base = tone_statistics(zero, w)
+    step = 1e-6
+    columns = []
+    basis = np.linalg.svd(np.ones((1, LANES)))[2][1:].T
+    for k in range(LANES - 1):
+        for part in (0, 1):
+            d = np.zeros(2 * LANES)
+            d[part * LANES:(part + 1) * LANES] = basis[:, k] * step
+            columns.append((tone_statistics(d, w) - tone_statistics(-d, w)) / (2 * step))
+    columns.append((tone_statistics(zero, w, amplitude=1 + step)
+                    - tone_statistics(zero, w, amplitude=1 - step)) / (2 * step))
+    columns.append((tone_statistics(zero, w + step) - tone_statistics(zero, w - step)) / (2 * step))
+    if cancel:
+        columns.append(tone_statistics(zero, w, phase_sum=1.0, windows=0.0))
+        columns.append(tone_statistics(zero, w, phase_sum=1j, windows=0.0))
+    jacobian = np.column_stack(columns)
+    solution = np.linalg.lstsq(jacobian, stats - base, rcond=None)[0]
+    coords = solution[:2 * (LANES - 1)]
+    gain = basis @ coords[0::2]
+    delay = basis @ coords[1::2]
+    k = diff_gain(w / (2 * np.pi))
+    gain_errors = [int(np.rint(-v * 65536)) for v in gain]
+    skew_errors = [int(np.rint(v * 2 ** 18 / k)) for v in delay]
+    return gain_errors, skew_errors
 
 
 # Figures of merit
