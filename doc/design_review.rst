@@ -225,3 +225,84 @@ Second reading
      - CMD and MODE_REQ writes are held during the commit window and the
        restore check, and the mode in force changes only at a safe point.
      - ``soft_reset``, ``snapshot_restore``
+
+Error budget of the correction path
+-----------------------------------
+
+The correction path was redesigned from an error budget (*Pecos-TIADC design
+description*, Error budget) to cut its cells. A reviewer who had no part in
+it got the requirements and the changed design, wrote an independent
+bit-exact model of the new equations and worked range-edge cases through
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - The budget took random lane patterns. With every lane at ±1 ps and
+       lane mean zero, an alternating pattern at a 0.38 fs tone gives an
+       image of -79.2 dBFS with ideal coefficients (differentiator flatness,
+       largest at 0.38 fs), and a ++-- pattern at 0.40 fs gives -78.7 dBFS
+       (a second-order term, because the differentiator works on the skewed
+       stream). The path's own share is -82 dBFS.
+     - medium
+     - K is chosen by minimax over the band, which lowers the worst
+       flatness error from 0.0199 to about 0.016. The second-order term is
+       a property of correcting skew with the derivative of the skewed
+       stream and stays; the worst-pattern figure is listed against the
+       path share. Both stay below the -72 dBFS target.
+     - Oracle cases with the alternating and ++-- skew patterns
+   * - E2
+     - A legal period-4 pattern of gains and skews with offsets of ±31 LSB
+       leaves an offset spur of -93.6 dBFS at fs/4 with ideal coefficients,
+       because the truncated gain rows lose 0 to 2.2 units of 2^-6 LSB
+       depending on the lane's Booth digits, and the rounding bias of ``dr``
+       depends on the signal.
+     - low
+     - None in this design. The offset loop measures after the path and
+       absorbs these static lane offsets in TRACK, so only a host-loaded
+       set sees them. The figure is listed against the path share of
+       -95 dBFS.
+     - Review calculation; no test yet
+   * - E3
+     - The neighbours of an invalid word were said to see
+       ``r = (3 - o) >>> 9``, but a gain with negative Booth digits adds
+       rows of -1, so o = 3 with g = -4 gives r = -1, not 0.
+     - low
+     - The specification now gives ``r`` as the equations give it for
+       x = 0.
+     - Model self-test case o = 3, g = -1324
+   * - E4
+     - The design description said the word in the commit cycle is the last
+       one corrected with the old set; stage 1 of that word reads the bank
+       one cycle later, so it is the first with the new set.
+     - low
+     - Sentence corrected. The interface specification's commit timing
+       was right.
+     - ``commit_atomic``
+   * - E5
+     - The words next to a BYPASS entry or exit take derivatives from
+       bypassed neighbours, an error of up to about 1 LSB, and the Modes
+       section did not say so.
+     - low
+     - Documented beside the commit seam. The capture restarts only after a
+       mode change into TRACK has settled, so these words are never
+       captured.
+     - ``latency_modes``, ``mode_changes``
+   * - E6
+     - The claim that the other roundings stay well under -110 dBFS per bin
+       is wrong for the alternating pattern (-108.6 dBFS at 0.10 fs).
+     - low
+     - Sentence corrected; it does not change the budget.
+     - Review calculation
+   * - E7
+     - The flatness about K = 1.0395 is -0.56 % / +0.83 %, not ±0.83 %.
+     - low
+     - With the minimax K the band is symmetric, and the text gives it.
+     - Model self-test (K and flatness)
