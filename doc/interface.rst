@@ -292,7 +292,12 @@ If the mode in force changes to or from BYPASS at the end of cycle b-1, output
 words up to cycle b+4 are corrected in the old way and output words from
 cycle b+5 in the new way, on all lanes at once. The coefficient values stored
 in the bank are not changed by BYPASS, and the ACTIVE registers keep showing
-them.
+them. As at a commit, the differentiator reads its neighbours across the
+switch, so lanes 0 to 7 of the first word of the new way and lanes 8 to 15
+of the last word of the old way take ``r`` of a word corrected the other
+way, an error of up to about 1 LSB. An accumulation that starts when TRACK
+comes into force has its first candidate two words later, so it never
+captures these words.
 
 Resets
 ------
