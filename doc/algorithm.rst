@@ -193,28 +193,33 @@ Update
 Sequence
 ~~~~~~~~
 
-The accumulation ends with its N-th window at word n_last. The loop engine
+The accumulation ends with its N-th window at word n_last, and its
+statistics are complete in cycle ``n_last + 48`` (*Statistics timing* in the
+interface specification). The update starts in that cycle. The loop engine
 then reads the lane RAM, computes the three loops in the order below, writes
 the 48 shadow coefficients and requests a commit. A frozen loop writes its
-active values, so its coefficients are held bit-exactly. The commit request
-takes effect in cycle ``a = n_last + 520``, which is the commit cycle of the
+active values, so its coefficients are held bit-exactly. The commit takes
+effect in cycle ``a = n_last + 1024``, which is the commit cycle of the
 *Coefficient bank* section of the interface specification. Offsets and gains
 are loaded at the end of cycle a+1, skews at the end of cycle a+4, and output
 words from cycle a+7 use the new set. The next accumulation starts in cycle a
-(first candidate a+2).
+(first candidate a+2). The fixed delay leaves the engine about 970 cycles,
+well over what it needs, so the commit cycle never depends on the data.
 
-If the snapshot lock is held in cycle a, the commit waits. It takes effect in
-the first cycle after RELEASE, and that cycle is a for the timing above. The
-loops show REASON 9 while the commit waits.
+If STATUS.SNAP_LOCK reads 1 in cycle n_last + 1024, the commit waits. It
+takes effect in the first later cycle in which STATUS.SNAP_LOCK reads 0, and
+that cycle is a for the timing above. The loops show REASON 9 while the
+commit waits.
 
-STATUS.UPDATE_BUSY is high from the cycle after n_last+1 up to and including
-cycle a+4. UPDATE_COUNT increments and IRQ_STATUS.UPDATE_DONE is set when the
-commit takes effect. WINDOW_COUNT shows the windows of the accumulation in
-progress and holds N while the update is busy.
+STATUS.UPDATE_BUSY is high from cycle n_last + 48 up to and including cycle
+a+4, and the mode in force does not change in that time. UPDATE_COUNT
+increments and IRQ_STATUS.UPDATE_DONE is set when the commit takes effect.
+WINDOW_COUNT shows the windows of the accumulation in progress and holds N
+while the update is busy. A soft reset during the update discards it.
 
 An update always commits, even when all three loops are frozen.
-LOG_WINDOWS is taken when an accumulation starts, and every other
-configuration field when its update starts, in the cycle after n_last+1.
+LOG_WINDOWS and QUAL_LEVEL are taken when an accumulation starts, and every
+other configuration field when its update starts, in cycle n_last + 48.
 
 Sums and mantissas
 ~~~~~~~~~~~~~~~~~~
