@@ -16,7 +16,13 @@ them have settled. The model knows, for every read, whether the value is
 fixed, and the harness compares the data of such reads only. The other reads
 of these registers still have their PREADY, PSLVERR and undefined bits
 checked. A STAT_P or STAT_R read waits for the lane RAM port, so the harness
-lets the design choose when it completes after its two fixed wait states.
+lets the design choose when it completes after its two fixed wait states,
+but only while a window or the loop engine may be using the port. The model
+takes a window at word n as a possible port user from cycle n until its
+products are due in the RAM (n+47), and the loop engine up to its commit, and
+adds three cycles for the read's own pipeline. Outside those cycles the read
+must complete after exactly two wait states, and it must always complete
+within 192 cycles of the start of its access phase.
 
 ``make test`` runs the model self-test, every line of the test list and of
 the unit test lists with its fixed seed, and the oracle spur tests.
@@ -75,7 +81,10 @@ Registers, modes and resets
      - Partial writes to read-write and coefficient registers, including a
        shadow write during a CRC walk
    * - ``reg_pslverr``
-     - Every disallowed access, each leaving all state unchanged
+     - Every disallowed access, each leaving all state unchanged. In TRACK,
+       WINDOW_COUNT counts windows by itself and is left out of the
+       comparison, and after TRACK is left the test waits 48 cycles for the
+       last windows to land.
    * - ``fg_load_commit``
      - Foreground loads and commits checked at the output, readback of both
        copies
@@ -106,8 +115,8 @@ that differs from the model. The values must also satisfy relations that
 need no model: WINDOW_COUNT is 2^W, J is min(C, 2^16) / 64, CL is at most
 the window count, P is at most N·L², R[l]² is at most P[l]·P[l+1] and BS² is
 at most J·BQ. Random statistics reads during the accumulation check the wait
-states of STAT_P and STAT_R (at most 64 while windows arrive) and the data
-whenever the model has it settled.
+states of STAT_P and STAT_R (at most 192, and two when the model knows the
+lane RAM port is free) and the data whenever the model has it settled.
 
 .. list-table::
    :header-rows: 1
@@ -123,7 +132,13 @@ whenever the model has it settled.
    * - ``stats_tdd``
      - Receive gaps and AGC steps inside the accumulation with random
        hold-offs up to 600 clocks, and with both hold-offs at zero. Partial
-       windows are discarded and the schedule goes on.
+       windows are discarded and the schedule goes on. With ``+rewrite=1``
+       HOLDOFF is rewritten while hold-offs run, which must keep their own
+       length and overlap with later ones, and QUAL_LEVEL is rewritten in
+       mid-accumulation, which must wait for the next start. An AGC strobe
+       up to four cycles before a soft reset in TRACK must block the first
+       candidates of the new accumulation, and AGC strobes in the low cycles
+       of ``rst_n`` must be ignored. Three accumulations are read back.
    * - ``stats_valid``
      - ``adc_valid`` drops of 1 to 3 cycles inside the accumulation
    * - ``stats_clip``
@@ -135,10 +150,12 @@ whenever the model has it settled.
        read zero, then a full accumulation whose schedule restarts from the
        LFSR seed and whose receive hold-off runs again after the reset
    * - ``stats_modes``
-     - TRACK left for FREEZE, BYPASS or FOREGROUND half-way between two
-       candidates and entered again, with new coefficients and soft resets
-       in between, then a full accumulation that continues the LFSR
-       sequence
+     - TRACK left for FREEZE, BYPASS or FOREGROUND with the last word one
+       before, on or one after a candidate or half-way between two, and
+       entered again, with new coefficients and soft resets in between. The
+       sums and WINDOW_COUNT hold outside TRACK and are read exactly 48
+       cycles after the last word. A full accumulation follows that
+       continues the LFSR sequence.
 
 Unit testbenches
 ----------------

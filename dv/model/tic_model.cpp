@@ -57,8 +57,18 @@ struct Model::State {
            stat_pair_offset(in.paddr & kAddressMask);
   }
 
+  // Cycles since the access phase of a STAT_P or STAT_R read began, or -1
+  int64_t stat_pair_waited() const {
+    return stat_pair_read() ? static_cast<int64_t>(cycle - access_since()) : -1;
+  }
+
+  // The read is held for its two wait states, then while a window or the
+  // loop engine may use the lane RAM port, and never past the bound
   bool stat_pair_bounded() const {
-    return stat_pair_read() && cycle - access_since() >= kStatPairWaits;
+    const int64_t waited = stat_pair_waited();
+    return waited >= static_cast<int64_t>(kStatPairWaits) &&
+           waited < static_cast<int64_t>(kPairReadLimit) &&
+           statistics.port_may_be_busy(cycle);
   }
 
   RegisterFile::Access decode() const {
@@ -69,8 +79,10 @@ struct Model::State {
 
     // A STAT_P or STAT_R read waits two cycles and then for the lane RAM
     // port, and takes its data again in every cycle it is held
+    const int64_t waited = stat_pair_waited();
     const bool stat_pair_held =
-        stat_pair_read() && (!stat_pair_bounded() || stat_port_choice > 0);
+        waited >= 0 && (waited < static_cast<int64_t>(kStatPairWaits) ||
+                        (stat_pair_bounded() && stat_port_choice > 0));
     return registers.decode(in, sequencer, bank, calibration, port,
                             stat_pair_held);
   }
@@ -208,6 +220,8 @@ bool Model::read_checked() const {
 }
 
 bool Model::stat_port_bounded() const { return state_->stat_pair_bounded(); }
+
+int64_t Model::stat_pair_waited() const { return state_->stat_pair_waited(); }
 
 void Model::follow_stat_port(bool busy) {
   state_->stat_port_choice = busy ? 1 : 0;

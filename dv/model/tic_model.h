@@ -80,9 +80,12 @@ class Statistics;
 // read takes its data one cycle before it completes. A STAT_P or STAT_R read
 // waits at least two cycles and then for the lane RAM port, whose
 // arbitration is bounded, not fixed. stat_port_bounded() is true while such
-// a read may complete, and follow_stat_port() makes the model take the
-// design's choice until the next tick(). The model's own choice completes it
-// after exactly two wait states.
+// a read may complete or be held, which is while a window or the loop
+// engine may use the port and at most 192 cycles from the start of the
+// access phase. follow_stat_port() makes the model take the design's choice
+// until the next tick(). The model's own choice completes it after exactly
+// two wait states. stat_pair_waited() counts the cycles since the access
+// phase of a STAT_P or STAT_R read began, and is -1 for any other transfer.
 class Model {
  public:
   Model();
@@ -123,6 +126,7 @@ class Model {
   bool read_checked() const;
   bool stat_port_bounded() const;
   void follow_stat_port(bool busy);
+  int64_t stat_pair_waited() const;
 
  private:
   struct State;

@@ -730,18 +730,35 @@ void test_statistics_constant_word() {
   if (bench.now() < settled) bench.idle(static_cast<int>(settled - bench.now()));
   check(stats.exact(0x074, bench.now()), "WINDOW_COUNT fixed between windows");
 
-  // Leaving TRACK next to a candidate leaves the sums and the schedule open
+  // Leaving TRACK at the end of a candidate's cycle keeps its window, and
+  // the sums then hold
+  const uint32_t before = stats.window_count();
   const uint64_t next = stats.next_candidate();
   bench.idle(static_cast<int>(next - 2 - bench.now()));
-  bench.write(kModeReq, 0);
+  const uint64_t leave = bench.write(kModeReq, 0).done;
+  check_equal(leave + 1, next, "TRACK left at the end of the candidate");
   bench.idle(100);
-  check(!stats.exact(0x074, bench.now()), "WINDOW_COUNT open after a discard");
-  bench.write(kModeReq, 1);
+  check(stats.exact(0x074, bench.now() - 50), "WINDOW_COUNT fixed after leaving");
+  check_equal(read(0x074), before + 1, "window at the last word still counted");
+  check_equal(stats.last_candidate(), next, "no candidate after the last word");
+  const uint32_t held_count = read(0x540);
+  bench.idle(300);
+  check_equal(read(0x540), held_count, "STAT_COUNT holds outside TRACK");
+
+  // Leaving one cycle before a candidate passes it over
+  const uint64_t entered = bench.write(kModeReq, 1).done;
+  bench.idle(1);
+  check_equal(stats.first_candidate(), entered + 3, "first candidate on re-entry");
+  check_equal(read(0x074), 0, "WINDOW_COUNT cleared on re-entry");
+  const uint64_t taken = stats.candidates();
+  while (stats.candidates() < taken + 2) bench.idle(1);
+  const uint64_t pending = stats.next_candidate();
+  bench.idle(static_cast<int>(pending - 3 - bench.now()));
+  const uint64_t early = bench.write(kModeReq, 0).done;
+  check_equal(early + 2, pending, "TRACK left the cycle before a candidate");
   bench.idle(100);
-  check(!stats.exact(0x540, bench.now()), "schedule open after the discard");
-  bench.write(kCmd, 1u << 1);
-  bench.idle(2);
-  check(stats.exact(0x540, bench.now() - 1), "a soft reset fixes the sums");
+  check(stats.last_candidate() < pending, "candidate after the last word passed over");
+  check(stats.exact(0x540, bench.now() - 50), "sums fixed after the second leave");
 }
 
 }  // namespace

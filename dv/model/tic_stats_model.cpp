@@ -18,9 +18,9 @@ constexpr int32_t kRawMax = 2047;
 constexpr uint32_t kLogWindowsMin = 12;
 constexpr uint32_t kLogWindowsMax = 16;
 
-// A candidate this close to the edge that leaves TRACK may or may not have
-// stepped the LFSR in the design
-constexpr uint64_t kScheduleMargin = 12;
+// Cycles from the last possible port use of the engine to the last cycle in
+// which a STAT_P or STAT_R read may still be held for it
+constexpr uint64_t kPortReadMargin = 3;
 
 uint32_t field(uint64_t value, int bits) {
   return static_cast<uint32_t>(value & ((uint64_t{1} << bits) - 1u));
@@ -151,18 +151,29 @@ bool Statistics::exact(uint32_t offset, uint64_t since) const {
   return certain_from_[group_of(offset)] <= since;
 }
 
+bool Statistics::port_may_be_busy(uint64_t cycle) const {
+  if (port_used_ && cycle <= port_busy_until_ + kPortReadMargin) return true;
+
+  // A candidate of this cycle or just before it, not yet taken in
+  return collecting_ && next_candidate_ <= cycle && next_candidate_ <= stop_word_;
+}
+
 bool Statistics::qualified(uint64_t n) const {
   return word(n - 1).good && word(n).good && word(n + 1).good;
 }
 
 void Statistics::sample_inputs(uint64_t cycle, const Inputs& inputs) {
-  // Receive window and AGC hold-offs, counted in words from the edge
-  if (inputs.rx_window && !rx_before_) rx_left_ = inputs.config.rx_holdoff;
+  // Receive window and AGC hold-offs, counted in words from the edge. Each
+  // takes its field in the cycle of the edge or strobe, and one that began
+  // earlier still runs to its own end.
+  if (inputs.rx_window && !rx_before_) {
+    rx_left_ = std::max(rx_left_, inputs.config.rx_holdoff);
+  }
   const bool rx_held = rx_left_ > 0;
   if (rx_held) --rx_left_;
   rx_before_ = inputs.rx_window;
 
-  if (inputs.agc_step) agc_left_ = inputs.config.agc_holdoff;
+  if (inputs.agc_step) agc_left_ = std::max(agc_left_, inputs.config.agc_holdoff);
   const bool agc_held = agc_left_ > 0;
   if (agc_held) --agc_left_;
 
@@ -185,8 +196,14 @@ void Statistics::sample_inputs(uint64_t cycle, const Inputs& inputs) {
 }
 
 // Word n once its tap, the tap of n+1 and the flags of n-1..n+2 are known
-void Statistics::process_word(uint64_t n, const Config& config) {
+void Statistics::process_word(uint64_t n) {
   if (!collecting_ || n < first_candidate_) return;
+
+  // Nothing after the last word of an accumulation cut short by leaving TRACK
+  if (n > stop_word_) {
+    collecting_ = false;
+    return;
+  }
   const WordInfo& info = word(n);
   const bool kept_word = qualified(n);
 
@@ -224,12 +241,11 @@ void Statistics::process_word(uint64_t n, const Config& config) {
   ++candidates_;
   if (!kept_word || !qualified(n + 1)) return;
 
-  const int32_t level = window_level(config.qual_level);
   WindowSamples v{};
   for (int lane = 0; lane < kLanes; ++lane) {
-    v[lane] = level_saturate(info.tap[lane], level);
+    v[lane] = level_saturate(info.tap[lane], level_);
   }
-  v[kLanes] = level_saturate(word(n + 1).tap[0], level);
+  v[kLanes] = level_saturate(word(n + 1).tap[0], level_);
   if (sums_.windows > 0 && n - last_window_ == kWindowSpacingMin) {
     ++tight_pairs_;
   }
@@ -238,10 +254,14 @@ void Statistics::process_word(uint64_t n, const Config& config) {
   last_window_ = n;
   settle(kWindows, n + kWindowDelay);
 
+  // The last window starts the loop update, unless TRACK was left
   if (sums_.windows == target_windows_) {
     collecting_ = false;
-    ended_ = true;
-    commit_cycle_ = n + kLoopCommitDelay;
+    if (stop_word_ == kNoStop) {
+      ended_ = true;
+      commit_cycle_ = n + kLoopCommitDelay;
+      port_busy_until_ = std::max(port_busy_until_, commit_cycle_);
+    }
   }
 }
 
@@ -259,41 +279,38 @@ void Statistics::clear(uint64_t visible) {
   certain_from_.fill(visible);
 }
 
+// LOG_WINDOWS and QUAL_LEVEL are taken as they stand in the start cycle
 void Statistics::start(uint64_t cycle, const Config& config, bool certain) {
-  // Sums left by a discard are unknown, so their clear is given a cycle
-  // of slack
-  const bool was_unknown =
-      std::find(certain_from_.begin(), certain_from_.end(), kUnknown) !=
-      certain_from_.end();
-  clear(cycle + (was_unknown ? 2 : 1));
+  clear(cycle + 1);
   if (!certain) schedule_known_ = false;
   if (!schedule_known_) certain_from_.fill(kUnknown);
 
   collecting_ = true;
   ended_ = false;
+  stop_word_ = kNoStop;
   first_candidate_ = cycle + 2;
   next_candidate_ = first_candidate_;
   const uint32_t log_windows =
       std::clamp<uint32_t>(config.log_windows, kLogWindowsMin, kLogWindowsMax);
   target_windows_ = 1u << log_windows;
+  level_ = window_level(config.qual_level);
   ++accumulations_;
 }
 
 void Statistics::clock(uint64_t cycle, const Inputs& inputs) {
   sample_inputs(cycle, inputs);
-  if (cycle >= 7) process_word(cycle - 7, inputs.config);
+  if (cycle >= 7) process_word(cycle - 7);
 
   // Soft reset: calibration state cleared, LFSR reloaded, and the receive
-  // window taken as low in this cycle
+  // window taken as low in this cycle. A running AGC hold-off goes on.
   if (inputs.soft_reset) {
     clear(cycle + 1);
     collecting_ = false;
     ended_ = false;
+    stop_word_ = kNoStop;
     lfsr_ = kCaptureSeed;
     schedule_known_ = true;
     rx_before_ = false;
-    rx_left_ = 0;
-    agc_left_ = 0;
   }
 
   // The loop commit, held while the snapshot lock is held. The cycle after
@@ -306,22 +323,18 @@ void Statistics::clock(uint64_t cycle, const Inputs& inputs) {
   if (inputs.track_next &&
       (!inputs.track || inputs.soft_reset || loop_commit)) {
     start(cycle, inputs.config, !loop_commit || commit_on_time);
-    return;
+  } else if (inputs.track && !inputs.track_next) {
+    // Leaving TRACK: this word is the last of the accumulation. The loop
+    // engine is not modelled, so a commit it still owes is forgotten.
+    if (collecting_) stop_word_ = cycle;
+    ended_ = false;
   }
 
-  // Leaving TRACK discards the accumulation in progress. Its partial sums
-  // are not specified, and neither is the schedule if a candidate lies near
-  // the edge. The sums of an accumulation that has ended stay as they are.
-  if (inputs.track && !inputs.track_next) {
-    if (collecting_) {
-      if (last_candidate_ + kScheduleMargin > cycle ||
-          next_candidate_ <= cycle + kScheduleMargin) {
-        schedule_known_ = false;
-      }
-      certain_from_.fill(kUnknown);
-    }
-    collecting_ = false;
-    ended_ = false;
+  // A window at the next candidate may hold the lane RAM port from the
+  // candidate's cycle until its products are in the RAM
+  if (collecting_ && next_candidate_ == cycle + 1 && next_candidate_ <= stop_word_) {
+    port_busy_until_ = std::max(port_busy_until_, next_candidate_ + kWindowDelay - 1);
+    port_used_ = true;
   }
 }
 

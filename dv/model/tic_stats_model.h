@@ -47,6 +47,10 @@ constexpr uint64_t kWindowDelay = 48;
 // Commit of the loop engine, counted from the last window
 constexpr uint64_t kLoopCommitDelay = 520;
 
+// A STAT_P or STAT_R read completes at most this many cycles after its
+// access phase starts
+constexpr uint64_t kPairReadLimit = 192;
+
 // One step of the capture LFSR, x^23 + x^18 + 1
 uint32_t capture_lfsr_step(uint32_t state);
 
@@ -86,11 +90,17 @@ uint32_t stat_defined_bits(uint32_t offset);
 // STAT_COUNT show it from cycle n+8. The design is bound only by the latest
 // cycle of each statistic, so a register is left unchecked
 //   * from the word that changes it until that bound (8, 40 or 48 cycles);
-//   * after TRACK is left during an accumulation, until the sums are cleared
-//     again, because the last word of a discarded accumulation is open;
 //   * for every later accumulation, until a soft reset or rst_n reloads the
-//     LFSR, when TRACK was left within 12 words of a candidate or the loop's
-//     commit waited for the snapshot lock, because the schedule is then open.
+//     LFSR, when the loop's commit waited for the snapshot lock, because the
+//     cycle of the next start and so the schedule are then open.
+// When TRACK is left at the end of cycle m, words up to m are still taken
+// in and the sums then hold, so they stay exact.
+//
+// The lane RAM port is used by the windows and by the loop engine's pass
+// after the last window. The specification bounds only the latest cycle of
+// each, so port_may_be_busy() is generous: a window at word n may hold the
+// port from cycle n until its products are in the RAM, and the loop's pass
+// may hold it until the loop commits.
 class Statistics {
  public:
   using Lanes = std::array<int32_t, kLanes>;
@@ -131,9 +141,15 @@ class Statistics {
   // in every cycle from `since` up to the current one
   bool exact(uint32_t offset, uint64_t since) const;
 
+  // Whether a window or the loop engine may still hold a STAT_P or STAT_R
+  // read in the current cycle `cycle`
+  bool port_may_be_busy(uint64_t cycle) const;
+
   // Introspection for tests
   const StatSums& sums() const { return sums_; }
-  bool collecting() const { return collecting_; }
+  // An accumulation in progress in TRACK, not one whose last words are
+  // still being taken in after TRACK was left
+  bool collecting() const { return collecting_ && stop_word_ == kNoStop; }
   bool ended() const { return ended_; }
   uint64_t first_candidate() const { return first_candidate_; }
   uint64_t last_candidate() const { return last_candidate_; }
@@ -144,6 +160,7 @@ class Statistics {
   uint64_t candidates() const { return candidates_; }
   uint64_t tight_pairs() const { return tight_pairs_; }
   uint64_t accumulations() const { return accumulations_; }
+  bool holdoff_running() const { return agc_left_ > 0 || rx_left_ > 0; }
 
  private:
   // What the capture side knows of one input word
@@ -153,6 +170,7 @@ class Statistics {
     Lanes tap{};
   };
   static constexpr int kHistory = 16;
+  static constexpr uint64_t kNoStop = ~uint64_t{0};
 
   // Register groups that change together
   enum Group { kLaneSums, kConc, kWindows, kGroups };
@@ -161,7 +179,7 @@ class Statistics {
   const WordInfo& word(uint64_t n) const { return words_[n % kHistory]; }
   bool qualified(uint64_t n) const;
   void sample_inputs(uint64_t cycle, const Inputs& inputs);
-  void process_word(uint64_t n, const Config& config);
+  void process_word(uint64_t n);
   void settle(Group group, uint64_t from);
   void clear(uint64_t visible);
   void start(uint64_t cycle, const Config& config, bool certain);
@@ -185,6 +203,12 @@ class Statistics {
   uint64_t last_window_ = 0;
   uint64_t commit_cycle_ = 0;
   uint32_t target_windows_ = 0;
+  int32_t level_ = 0;
+  uint64_t stop_word_ = kNoStop;  // last word once TRACK has been left
+
+  // Last cycle in which a known window or loop pass may use the lane RAM port
+  uint64_t port_busy_until_ = 0;
+  bool port_used_ = false;
 
   // Sums and the partial concentration block
   StatSums sums_;

@@ -329,9 +329,20 @@ void Env::follow_walk(Cycle& now) {
 
 // A STAT_P or STAT_R read completes when the design's lane RAM port is free
 void Env::follow_stat_port(Cycle& now) {
-  if (!model.stat_port_bounded()) return;
-  model.follow_stat_port(!now.seen.pready);
-  now.expected = model.eval(now.in);
+  if (model.stat_port_bounded()) {
+    model.follow_stat_port(!now.seen.pready);
+    now.expected = model.eval(now.in);
+    return;
+  }
+
+  // Past its two wait states the read may only be held for the port
+  const int64_t waited = model.stat_pair_waited();
+  if (!comparing_ || waited < 2 || now.seen.pready) return;
+  fail("cycle " + std::to_string(now.number) + ": STAT_P or STAT_R read of " + hex(now.in.paddr) +
+       " still held " + std::to_string(waited) + " cycles after its access phase began, " +
+       (waited >= static_cast<int64_t>(tic::kPairReadLimit)
+            ? "at the bound of " + std::to_string(tic::kPairReadLimit) + " cycles"
+            : std::string("with no window or loop pass that could use the lane RAM port")));
 }
 
 void Env::narrow_walk(const Cycle& now, int earliest, int latest, const std::string& what) {

@@ -8,6 +8,7 @@
 #include "tb_bench.h"
 #include "tb_tracker.h"
 #include "tic_regs.h"
+#include "tic_stats_model.h"
 
 namespace tb {
 
@@ -40,10 +41,14 @@ std::vector<uint32_t> read_all(Host& host) {
   return values;
 }
 
-void expect_unchanged(Host& host, const std::vector<uint32_t>& before, const std::string& what) {
+// In TRACK, WINDOW_COUNT counts the kept windows by itself, so a refused
+// write is only checked against the registers that cannot move on their own
+void expect_unchanged(Host& host, const std::vector<uint32_t>& before, const std::string& what,
+                      bool track = false) {
   const std::vector<uint32_t> after = read_all(host);
   const size_t controls = control_registers().size();
   for (size_t i = 0; i < before.size(); ++i) {
+    if (track && i < controls && control_registers()[i].addr == TIC_REG_WINDOW_COUNT) continue;
     if (before[i] != after[i]) {
       std::string name;
       if (i < controls) {
@@ -389,7 +394,7 @@ void test_reg_pslverr(Bench& bench) {
     const std::vector<uint32_t> before = read_all(host);
     host.refused_write(addr, data, strb);
     env.step(env.uniform(0, 60));
-    expect_unchanged(host, before, what);
+    expect_unchanged(host, before, what, env.model.mode() == TIC_MODE_TRACK);
   };
   auto random_coef_addr = [&]() {
     return coef_addr(false, static_cast<tic::CoefKind>(env.uniform(0, 2)),
@@ -398,7 +403,11 @@ void test_reg_pslverr(Bench& bench) {
 
   // Shadow writes, COMMIT and RESTORE outside FOREGROUND
   for (const unsigned mode : {TIC_MODE_FREEZE, TIC_MODE_TRACK, TIC_MODE_BYPASS}) {
+    const bool left_track = env.model.mode() == TIC_MODE_TRACK;
     tracker.set_mode(mode);
+
+    // Windows kept before leaving TRACK may still reach WINDOW_COUNT
+    if (left_track) env.step(tic::kWindowDelay);
     for (int i = 0; i < 4; ++i) {
       refused("shadow write outside FOREGROUND", random_coef_addr(),
               static_cast<uint32_t>(env.uniform(0, 0xFFFFFFFFu)),

@@ -18,13 +18,6 @@ constexpr double kTwoPi = 6.283185307179586;
 constexpr uint32_t kModeMask = TIC_STATUS_MODE_MASK;
 constexpr unsigned kModesAway[3] = {TIC_MODE_FREEZE, TIC_MODE_BYPASS, TIC_MODE_FOREGROUND};
 
-// A STAT_P or STAT_R read in an accumulation waits for at most one window,
-// since windows are accumulated in 32 port cycles and start 32 to 63 words
-// apart. The loop engine's pass after the last window has no stated bound
-// beyond the commit delay.
-constexpr int kPairWaitsInAccumulation = 64;
-constexpr int kPairWaitsAfterAccumulation = 600;
-
 // Input words of the statistics tests: a tone with a little noise, and the
 // disturbances a test switches on while an accumulation runs
 class StatSource {
@@ -48,6 +41,9 @@ class StatSource {
 
   // Receive window held low until the configuration is written
   bool radio_on = false;
+
+  // A single AGC strobe in this cycle, whatever `disturb` says
+  uint64_t agc_at = UINT64_MAX;
 
   // Disturbances, each a chance per cycle while `disturb` is set
   bool disturb = false;
@@ -76,7 +72,7 @@ class StatSource {
     in.adc_valid = valid;
     in.rx_window = radio_on && rx_gap_left_ == 0;
     if (rx_gap_left_ > 0) --rx_gap_left_;
-    in.agc_step = agc_now_;
+    in.agc_step = agc_now_ || env_.cycle() == agc_at;
     agc_now_ = false;
 
     const bool clipping = clip_left_ > 0;
@@ -180,9 +176,7 @@ class StatsRun {
         env(bench_in.env),
         host(bench_in.host),
         apb(bench_in.apb),
-        source(bench_in) {
-    apb.wait_limit = kPairWaitsAfterAccumulation;
-  }
+        source(bench_in) {}
 
   Bench& bench;
   Env& env;
@@ -193,6 +187,13 @@ class StatsRun {
   unsigned log_windows = 12;
   uint32_t qual_level = TIC_RESET_QUAL_LEVEL;
   uint32_t holdoff = TIC_RESET_HOLDOFF;
+
+  // QUAL_LEVEL and HOLDOFF rewritten now and then while a hold-off runs.
+  // The largest QUAL_LEVEL written bounds the window samples.
+  bool rewrite = false;
+  uint32_t qual_level_bound = TIC_RESET_QUAL_LEVEL;
+  uint64_t holdoff_rewrites = 0;
+  uint64_t level_rewrites = 0;
 
   const tic::Statistics& stats() const { return env.model.statistics(); }
   uint32_t windows_wanted() const { return 1u << log_windows; }
@@ -228,15 +229,45 @@ class StatsRun {
 
   // A random statistics read now and then, exact or not as the model says
   void poke() {
+    if (rewrite) rewrite_config();
     if (!env.chance(0.002)) return;
     const std::vector<uint32_t> addresses = stat_addresses();
     const uint32_t addr = addresses[env.uniform(0, addresses.size() - 1)];
-    const bool collecting = stats().collecting();
     const ApbResult result = apb.read(addr);
-    if (collecting && stats().collecting() && addr >= TIC_REG_STAT_FIRST &&
-        addr < tic::kStatLaneSumBase && result.waits > kPairWaitsInAccumulation) {
+    if (addr >= TIC_REG_STAT_FIRST && addr < tic::kStatLaneSumBase &&
+        static_cast<uint64_t>(result.waits) > tic::kPairReadLimit) {
       fail("cycle " + std::to_string(result.done) + ": " + stat_name(addr) + " read waited " +
-           std::to_string(result.waits) + " cycles in an accumulation");
+           std::to_string(result.waits) + " cycles, more than the specified " +
+           std::to_string(tic::kPairReadLimit));
+    }
+  }
+
+  // A new HOLDOFF while a hold-off runs, which must keep its own length,
+  // and now and then a new QUAL_LEVEL, which waits for the next start
+  void rewrite_config() {
+    if (stats().holdoff_running() && env.chance(0.002)) {
+      const uint32_t agc = static_cast<uint32_t>(env.uniform(0, 600));
+      const uint32_t rx = static_cast<uint32_t>(env.uniform(0, 600));
+      holdoff = (rx << TIC_HOLDOFF_RX_LSB) | (agc << TIC_HOLDOFF_AGC_LSB);
+      host.write(TIC_REG_HOLDOFF, holdoff);
+      ++holdoff_rewrites;
+    }
+    if (stats().collecting() && env.chance(0.0001)) {
+      qual_level = random_level();
+      qual_level_bound = std::max(qual_level_bound, qual_level);
+      host.write(TIC_REG_QUAL_LEVEL, qual_level);
+      ++level_rewrites;
+    }
+  }
+
+  uint32_t random_level() {
+    switch (env.uniform(0, 3)) {
+      case 0:
+        return TIC_RESET_QUAL_LEVEL;
+      case 1:
+        return 4095;
+      default:
+        return static_cast<uint32_t>(env.uniform(400, 2047));
     }
   }
 
@@ -310,7 +341,7 @@ class StatsRun {
     const uint32_t windows = values[TIC_REG_WINDOW_COUNT];
     const uint32_t count = values[tic::kStatCount];
     const uint32_t blocks = values[tic::kStatConcBlocks];
-    const int64_t level = tic::window_level(qual_level);
+    const int64_t level = tic::window_level(qual_level_bound);
     const int64_t block_sum = static_cast<int32_t>(values[tic::kStatConcSum]);
     const int64_t block_square = wide(tic::kStatConcSquareLow);
     std::string broken;
@@ -368,7 +399,8 @@ class StatsRun {
   void report(const std::string& name) const {
     std::printf("%s: W=%u, %llu accumulations, %llu candidates, %llu kept pairs 32 words apart, "
                 "%llu readbacks, statistics reads %llu checked and %llu not fixed, "
-                "drops %llu, rx gaps %llu, agc steps %llu, clip bursts %llu\n",
+                "drops %llu, rx gaps %llu, agc steps %llu, clip bursts %llu, "
+                "HOLDOFF rewritten %llu and QUAL_LEVEL %llu times\n",
                 name.c_str(), log_windows, static_cast<unsigned long long>(stats().accumulations()),
                 static_cast<unsigned long long>(stats().candidates()),
                 static_cast<unsigned long long>(stats().tight_pairs()),
@@ -378,7 +410,9 @@ class StatsRun {
                 static_cast<unsigned long long>(source.drops),
                 static_cast<unsigned long long>(source.rx_gaps),
                 static_cast<unsigned long long>(source.agc_steps),
-                static_cast<unsigned long long>(source.clip_bursts));
+                static_cast<unsigned long long>(source.clip_bursts),
+                static_cast<unsigned long long>(holdoff_rewrites),
+                static_cast<unsigned long long>(level_rewrites));
     std::fflush(stdout);
   }
 
@@ -391,15 +425,9 @@ unsigned log_windows_option(Bench& bench, unsigned fallback) {
   return static_cast<unsigned>(value);
 }
 
-uint32_t random_qual_level(Env& env) {
-  switch (env.uniform(0, 3)) {
-    case 0:
-      return TIC_RESET_QUAL_LEVEL;
-    case 1:
-      return 4095;
-    default:
-      return static_cast<uint32_t>(env.uniform(400, 2047));
-  }
+void random_qual_level(StatsRun& run) {
+  run.qual_level = run.random_level();
+  run.qual_level_bound = run.qual_level;
 }
 
 }  // namespace
@@ -407,7 +435,7 @@ uint32_t random_qual_level(Env& env) {
 void test_stats_basic(Bench& bench) {
   StatsRun run(bench);
   run.log_windows = log_windows_option(bench, 12);
-  run.qual_level = random_qual_level(bench.env);
+  random_qual_level(run);
   run.holdoff = 0;
   run.configure();
   const uint64_t written = run.enter_track();
@@ -432,11 +460,55 @@ void test_stats_basic(Bench& bench) {
   }
 }
 
+// An AGC strobe a few cycles before a soft reset in TRACK, with a hold-off
+// long enough to cover the first candidates of the new accumulation and a
+// receive hold-off too short to hide it
+void agc_before_soft_reset(StatsRun& run) {
+  Env& env = run.env;
+  run.source.disturb = false;
+  const uint32_t agc = static_cast<uint32_t>(env.uniform(150, 600));
+  const uint32_t rx = static_cast<uint32_t>(env.uniform(0, 8));
+  run.holdoff = (rx << TIC_HOLDOFF_RX_LSB) | (agc << TIC_HOLDOFF_AGC_LSB);
+  run.host.write(TIC_REG_HOLDOFF, run.holdoff);
+  env.step(700);
+
+  // The CMD write is set up in cycle t and acts at the end of t+2
+  const uint64_t setup = env.cycle() + 4;
+  run.source.agc_at = setup + 2 - env.uniform(0, 4);
+  run.apb.start_at = setup;
+  run.apb.gap_max = 0;
+  const ApbResult soft = run.host.command(TIC_CMD_SOFT_RESET);
+  run.apb.gap_max = 3;
+  if (soft.done != setup + 1) fail("soft reset completed in an unexpected cycle");
+  run.read_after_reset(soft.done + 1, "soft reset behind an AGC strobe");
+  if (!run.stats().collecting()) fail("no accumulation after the soft reset in TRACK");
+}
+
+// rst_n with AGC strobes in its low cycles, the last one included. The
+// strobes must be ignored, so the first words after the reset are good as
+// soon as HOLDOFF is zero and the receive window opens.
+void agc_in_reset(StatsRun& run) {
+  Env& env = run.env;
+  run.source.disturb = false;
+  run.source.radio_on = false;
+  const uint64_t first = env.cycle() + env.uniform(1, 20);
+  const uint64_t length = env.uniform(8, 16);
+  env.schedule_reset(first, length);
+  run.source.agc_at = first + length - 1;
+  env.step(first + length - env.cycle());
+  run.host.write(TIC_REG_HOLDOFF, 0);
+  run.host.write(TIC_REG_UPDATE_CFG, run.log_windows);
+  run.host.write(TIC_REG_QUAL_LEVEL, run.qual_level);
+  run.holdoff = 0;
+  run.source.radio_on = true;
+  run.enter_track();
+}
+
 void test_stats_tdd(Bench& bench) {
   Env& env = bench.env;
   StatsRun run(bench);
   run.log_windows = log_windows_option(bench, 12);
-  run.qual_level = random_qual_level(env);
+  random_qual_level(run);
   const bool zero = env.options.number("holdoff", 1) == 0;
   const uint32_t agc = zero ? 0 : static_cast<uint32_t>(env.uniform(1, 600));
   const uint32_t rx = zero ? 0 : static_cast<uint32_t>(env.uniform(1, 600));
@@ -444,20 +516,40 @@ void test_stats_tdd(Bench& bench) {
   run.configure();
   run.source.rx_gap_rate = 1.0 / 4000;
   run.source.agc_rate = 1.0 / 3000;
+
+  // +rewrite=1 changes HOLDOFF and QUAL_LEVEL during the accumulations, and
+  // adds an AGC strobe behind a soft reset and strobes during rst_n
+  run.rewrite = env.options.number("rewrite", 0) != 0;
+  if (run.rewrite) run.source.agc_rate = 1.0 / 1500;
+
   run.enter_track();
   run.source.disturb = true;
   run.finish_accumulation();
   run.read_back("end of an accumulation with receive gaps and AGC steps");
+  if (run.rewrite) {
+    agc_before_soft_reset(run);
+    run.source.disturb = true;
+    run.finish_accumulation();
+    run.read_back("end of an accumulation after an AGC strobe behind a soft reset");
+
+    agc_in_reset(run);
+    run.source.disturb = true;
+    run.finish_accumulation();
+    run.read_back("end of an accumulation after AGC strobes during rst_n");
+  }
   run.report("stats_tdd");
   if (run.source.rx_gaps == 0 || run.source.agc_steps == 0) {
     fail("no receive gap or AGC step in the accumulation");
+  }
+  if (run.rewrite && (run.holdoff_rewrites == 0 || run.level_rewrites == 0)) {
+    fail("HOLDOFF or QUAL_LEVEL was never rewritten during an accumulation");
   }
 }
 
 void test_stats_valid(Bench& bench) {
   StatsRun run(bench);
   run.log_windows = log_windows_option(bench, 12);
-  run.qual_level = random_qual_level(bench.env);
+  random_qual_level(run);
   run.holdoff = 0;
   run.configure();
   run.source.drop_rate = 1.0 / 400;
@@ -472,7 +564,7 @@ void test_stats_valid(Bench& bench) {
 void test_stats_clip(Bench& bench) {
   StatsRun run(bench);
   run.log_windows = log_windows_option(bench, 12);
-  run.qual_level = random_qual_level(bench.env);
+  random_qual_level(run);
   run.holdoff = 0;
   run.configure();
   run.source.clip_rate = 1.0 / 2500;
@@ -489,7 +581,7 @@ void test_stats_reset(Bench& bench) {
   Apb& apb = bench.apb;
   StatsRun run(bench);
   run.log_windows = log_windows_option(bench, 12);
-  run.qual_level = random_qual_level(env);
+  random_qual_level(run);
   run.configure();
 
   for (int round = 0; round < 4; ++round) {
@@ -527,25 +619,41 @@ void test_stats_modes(Bench& bench) {
   Host& host = bench.host;
   StatsRun run(bench);
   run.log_windows = log_windows_option(bench, 12);
-  run.qual_level = random_qual_level(env);
+  random_qual_level(run);
   run.configure();
 
   for (int round = 0; round < 5; ++round) {
     run.enter_track();
     run.run_until_windows(static_cast<uint32_t>(env.uniform(1, run.windows_wanted() * 3 / 4)));
 
-    // Leave TRACK half-way between two candidates, so the schedule is known
+    // Leave TRACK at the end of cycle m, placed on a candidate, next to one
+    // or half-way between two. Windows at candidates up to m still count.
     const uint64_t candidate = run.stats().last_candidate();
     while (run.stats().last_candidate() == candidate) env.step();
-    const uint64_t edge = run.stats().last_candidate() + tic::kWindowSpacingMin / 2;
-    if (env.cycle() + 2 > edge - 2) fail("test too late to place the mode change");
-    bench.apb.start_at = edge - 2;
+    const uint64_t next = run.stats().next_candidate();
+    const uint64_t between = (run.stats().last_candidate() + next) / 2;
+    const uint64_t choices[] = {next - 1, next, next + 1, between};
+    const uint64_t last_word = choices[env.uniform(0, 3)];
+    if (env.cycle() + 2 > last_word - 2) fail("test too late to place the mode change");
+    bench.apb.start_at = last_word - 2;
     const unsigned away = kModesAway[env.uniform(0, 2)];
-    host.set_mode(away);
+    const ApbResult leave = host.set_mode(away);
+    if (leave.done + 1 != last_word) fail("TRACK was not left at the end of the planned cycle");
     if (run.stats().collecting()) fail("accumulation still in progress outside TRACK");
 
+    // The sums hold once the last words have settled
+    const uint64_t settled = last_word + tic::kWindowDelay + 1;
+    if (env.cycle() < settled) env.step(settled - env.cycle());
+    const uint64_t checked = env.checked_stat_reads();
+    const std::vector<uint32_t> addresses = stat_addresses();
+    host.read(TIC_REG_WINDOW_COUNT);
+    host.read(addresses[env.uniform(1, addresses.size() - 1)]);
+    if (env.checked_stat_reads() != checked + 2) {
+      fail("the model did not fix the statistics after leaving TRACK");
+    }
+
     // Outside TRACK: new coefficients, a soft reset whose clear is exact,
-    // unchecked reads of the discarded sums
+    // reads of the sums that hold
     if (away == TIC_MODE_FOREGROUND && env.chance(0.7)) {
       tic::CoefSet set;
       for (int lane = 0; lane < tic::kLanes; ++lane) {
