@@ -33,14 +33,18 @@ SLANG_LINT := slang -q -f lint/slang.f --top tic_top
 
 lint: lint-synth lint-sim
 
-# The synthesis build takes the lane RAM from the platform's fake RAM macro,
-# so its model joins as a library file
+# The synthesis build takes the lane RAM from the platform's fake RAM macro
+# and the clock gates from its standard cells. The macro's model joins as a
+# library file. The cell's own model is written for gate-level simulation and
+# does not lint, so a port view stands in for it.
 RAM_MACRO_MODEL = $(FLOW_HOME)/platforms/asap7/verilog/fakeram_32x46.v
+CLOCK_GATE_VIEW = lint/asap7_icg.v
+LINT_SYNTH_DEFINES = -DSYNTHESIS -DTIC_ASAP7_MACROS -DTIC_ASAP7_CELLS
 
 lint-synth:
 	@test -f "$(RAM_MACRO_MODEL)" || { echo "lint: RAM macro model $(RAM_MACRO_MODEL) not found"; exit 1; }
-	$(VERILATOR_LINT) -DSYNTHESIS -DTIC_ASAP7_MACROS -f $(RTL_F) -v $(RAM_MACRO_MODEL)
-	$(SLANG_LINT) -DSYNTHESIS -DTIC_ASAP7_MACROS -f $(RTL_F) -v $(RAM_MACRO_MODEL)
+	$(VERILATOR_LINT) $(LINT_SYNTH_DEFINES) -f $(RTL_F) -v $(RAM_MACRO_MODEL) -v $(CLOCK_GATE_VIEW)
+	$(SLANG_LINT) $(LINT_SYNTH_DEFINES) -f $(RTL_F) -v $(RAM_MACRO_MODEL) -v $(CLOCK_GATE_VIEW)
 	@echo "lint: synthesis build clean"
 
 lint-sim:
@@ -55,7 +59,7 @@ elab:
 	@echo "elab: tic_top, log in $(BUILD)/elab/yosys.log"
 	@yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys > /dev/null 2>&1 \
 	  || { grep -E -A8 ": error:|^Warning:|^ERROR:" $(BUILD)/elab/yosys.log | head -n 40; exit 1; }
-	@echo "elab: no latch, asynchronous flop, logic loop, undriven or multiply driven net"
+	@echo "elab: no asynchronous flop, logic loop, undriven or multiply driven net, and no latch outside the clock gates"
 
 # Harness and model self-test
 

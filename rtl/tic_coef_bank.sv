@@ -33,6 +33,12 @@ module tic_coef_bank
   logic [NumLanes-1:0] write_offset;
   logic [NumLanes-1:0] write_gain;
   logic [NumLanes-1:0] write_skew;
+  logic [NumLanes-1:0] shadow_load_offset;
+  logic [NumLanes-1:0] shadow_load_gain;
+  logic [NumLanes-1:0] shadow_load_skew;
+  logic active_offset_clk;
+  logic active_gain_clk;
+  logic active_skew_clk;
   logic read_offset;
   logic read_gain;
   logic read_skew;
@@ -54,9 +60,9 @@ module tic_coef_bank
   assign bank.busy = bank.commit || (skew_commit != '0);
 
   // The coefficients are cleared through the data path to save a reset gate
-  // per bit. While rst_n is low every shadow entry is written with zero and
-  // the active copy loads the shadow every cycle, so both copies read zero
-  // from the second reset cycle on.
+  // per bit. While rst_n is low every clock gate is open, every shadow entry
+  // is written with zero and the active copy loads the shadow every cycle, so
+  // both copies read zero from the second reset cycle on.
   assign load_front = bank.commit || !rst_n;
   assign load_skew = skew_commit[SkewCommitDelay-1] || !rst_n;
   assign reload = bank.reload && rst_n;
@@ -75,28 +81,72 @@ module tic_coef_bank
   end
 
   // Shadow copy
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      if (reload) begin
-        shadow_offset[lane] <= active_offset[lane];
-        shadow_gain[lane]   <= active_gain[lane];
-        shadow_skew[lane]   <= active_skew[lane];
-      end else begin
-        if (write_offset[lane]) shadow_offset[lane] <= write_data[OffsetWidth-1:0];
-        if (write_gain[lane]) shadow_gain[lane] <= write_data[GainWidth-1:0];
-        if (write_skew[lane]) shadow_skew[lane] <= write_data[SkewWidth-1:0];
-      end
-    end
+  //
+  // Every entry loads behind its own clock gate. A reload copies the whole
+  // active copy back, so it opens every gate and steers every entry to its
+  // active word.
+  assign shadow_load_offset = write_offset | {NumLanes{reload}};
+  assign shadow_load_gain   = write_gain | {NumLanes{reload}};
+  assign shadow_load_skew   = write_skew | {NumLanes{reload}};
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_shadow
+    logic offset_clk;
+    logic gain_clk;
+    logic skew_clk;
+    logic [OffsetWidth-1:0] offset;
+    logic [GainWidth-1:0] gain;
+    logic [SkewWidth-1:0] skew;
+
+    tic_clock_gate u_offset_gate (
+        .clk(clk),
+        .enable(shadow_load_offset[lane]),
+        .gated_clk(offset_clk)
+    );
+
+    tic_clock_gate u_gain_gate (
+        .clk(clk),
+        .enable(shadow_load_gain[lane]),
+        .gated_clk(gain_clk)
+    );
+
+    tic_clock_gate u_skew_gate (
+        .clk(clk),
+        .enable(shadow_load_skew[lane]),
+        .gated_clk(skew_clk)
+    );
+
+    always_ff @(posedge offset_clk)
+      offset <= reload ? active_offset[lane] : write_data[OffsetWidth-1:0];
+    always_ff @(posedge gain_clk) gain <= reload ? active_gain[lane] : write_data[GainWidth-1:0];
+    always_ff @(posedge skew_clk) skew <= reload ? active_skew[lane] : write_data[SkewWidth-1:0];
+
+    assign shadow_offset[lane] = offset;
+    assign shadow_gain[lane]   = gain;
+    assign shadow_skew[lane]   = skew;
   end
 
-  // Active copy
-  always_ff @(posedge clk) begin
-    if (load_front) begin
-      active_offset <= shadow_offset;
-      active_gain   <= shadow_gain;
-    end
-    if (load_skew) active_skew <= shadow_skew;
-  end
+  // Active copy, one clock gate per kind
+  tic_clock_gate u_active_offset_gate (
+      .clk(clk),
+      .enable(load_front),
+      .gated_clk(active_offset_clk)
+  );
+
+  tic_clock_gate u_active_gain_gate (
+      .clk(clk),
+      .enable(load_front),
+      .gated_clk(active_gain_clk)
+  );
+
+  tic_clock_gate u_active_skew_gate (
+      .clk(clk),
+      .enable(load_skew),
+      .gated_clk(active_skew_clk)
+  );
+
+  always_ff @(posedge active_offset_clk) active_offset <= shadow_offset;
+  always_ff @(posedge active_gain_clk) active_gain <= shadow_gain;
+  always_ff @(posedge active_skew_clk) active_skew <= shadow_skew;
 
   // Read port, sign-extended to the bus width. The selects are decoded
   // one-hot and the words ORed together, which maps to about 1,000 fewer

@@ -14,6 +14,7 @@ rtl/tic_lane.sv
 rtl/tic_skew_diff.sv
 rtl/tic_skew_mac.sv
 rtl/tic_datapath.sv
+rtl/tic_clock_gate.sv
 rtl/tic_coef_bank.sv
 rtl/tic_crc.sv
 rtl/tic_regs.sv

@@ -22,10 +22,16 @@ export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE :=
 
 # The lane RAM is two fake RAM macros, which tic_ram_sp instantiates when
-# TIC_ASAP7_MACROS is defined
-export VERILOG_DEFINES = -D TIC_ASAP7_MACROS
+# TIC_ASAP7_MACROS is defined. tic_clock_gate instantiates the platform's
+# clock gate cell when TIC_ASAP7_CELLS is defined.
+export VERILOG_DEFINES = -D TIC_ASAP7_MACROS -D TIC_ASAP7_CELLS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_32x46.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_32x46.lib
+
+# ICGx1_ASAP7_75t_R is allowed, because the coefficient bank gates its clocks with it
+# The platform sets the list after reading this file, so we override it whole
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* \
+  ICGx1_ASAP7_75t_L ICGx1_ASAP7_75t_SL ICGx1_ASAP7_75t_SRAM ICGx2* ICGx3* ICGx4* ICGx5* ICGx6* ICGx8*
 
 # Setup at WC, hold at BC
 export CORNER = WC

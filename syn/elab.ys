@@ -10,8 +10,9 @@ setundef -anyseq t:$buf
 select -assert-none t:$anyseq %co3 w:* %i w:$* %d
 select -assert-none t:$anyseq
 
-# Latches and asynchronous flops
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr t:$adff t:$adffe t:$aldff t:$aldffe t:$dffsr t:$dffsre
+# Latches other than the enable latch of each clock gate, and asynchronous flops
+select -assert-none t:$dlatch tic_clock_gate*/w:enable_latched %ci1:+$dlatch[Q] %d
+select -assert-none t:$adlatch t:$dlatchsr t:$sr t:$adff t:$adffe t:$aldff t:$aldffe t:$dffsr t:$dffsre
 
 # Logic loops, undriven and multiply driven nets across the hierarchy
 flatten
