@@ -60,16 +60,19 @@ cycle c+6.
      - Input word, forced to zero when invalid or in reset
    * - 1
      - c+1
-     - ``u = ((x * (32768 + ga)) >>> 9) - o`` in one Booth tree per lane
+     - ``u = (64x + p - o + 3) >>> 2`` in one Booth tree per lane, the
+       gain rows cut at 2^-6 LSB
    * - 2
      - c+2
      - Wait for the next word's u
    * - 3
      - c+3
-     - Differentiator over u of words c-1, c and c+1, rounded to ``dr``
+     - Differentiator over ``r`` of words c-1, c and c+1, rows cut at
+       4 LSB/Ts, rounded to ``dr``
    * - 4
      - c+4
-     - ``a = u*64 - ta*dr + 512`` in one Booth tree per lane, upper bits kept
+     - ``a = 16u + q + 33`` in one Booth tree per lane, the skew rows cut at
+       2^-8 LSB, upper bits kept
    * - 5
      - c+5
      - Saturation, zeroing of invalid words, output register
@@ -88,6 +91,171 @@ every extra stage costs 16 lanes of u.
 
 The statistics tap is formed from the output register with no extra
 register, since the calibration side registers what it captures.
+
+Error budget
+------------
+
+The formats of the correction path come from an error budget. The path's own
+contribution must stay at least 10 dB under each requirement target, so image
+spurs at or below -82 dBFS and offset spurs at or below -95 dBFS, for -1 dBFS
+tones from 0.02 to 0.40 fs and for -6 dBFS noise over 0.05 to 0.40 fs. We
+start from range-edge mismatch (±32 LSB, ±3% and ±1 ps, two lanes at the
+extremes, lane mean zero) with ideal coefficients, that is, the mismatch
+inverted and rounded to the bank's own grids. The targets cover spurs only,
+so we add a noise figure of our own: in the lane with 1 ps of skew, the
+rounding noise of the path, output rounding included, stays 10 dB under the
+converter's quantization noise of 0.289 LSB rms, at or below 0.091 LSB rms.
+
+Every share comes from first-order theory. A residual lane error
+``e[l] = g[l] + j w t[l]`` puts ``|E[k]| / 16`` of the tone at
+``f + k fs/16``, with E the DFT of e over the sixteen lanes, and a residual
+lane offset ``o[l]`` puts a sine of amplitude up to ``2 |O[k]| / 16`` at
+``k fs/16``. Two factors turn a per-lane error into a spur:
+
+* errors spread independently and uniformly over a step q, as a coefficient
+  grid leaves them, give ``max |E[k]| / 16`` under 0.229 q in 99.9% of draws;
+* the range-edge pattern gives ``max |T[k]| / 16`` under 0.499 times its
+  extreme value in 99.9% of draws.
+
+Image and offset shares are added as amplitudes, which covers their worst
+alignment, and noise shares in power. A -82 dBFS image is 8.9e-5 of the tone,
+and a -95 dBFS offset spur is a sine of 0.036 LSB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 18 38
+
+   * - Rounding point
+     - Format
+     - Share
+     - Derivation
+   * - Applied gain grid
+     - ``g >>> 2``, 2^-14
+     - image -98.1 dBFS
+     - 0.229 × 2^-14 = 1.4e-5
+   * - Applied skew grid
+     - ``t >>> 2``, 2^-16 Ts
+     - image -102.1 dBFS
+     - 0.229 × 2^-16 × 2π × 0.40 = 8.8e-6
+   * - Differentiator flatness
+     - 8 taps, 14 digits
+     - image -85.9 dBFS
+     - 0.499 × 0.00576 Ts × 0.0199 = 5.7e-5, where 0.0199 is the largest
+       ``w |D(w) / (256 w K) - 1|``, reached at 0.40 fs
+   * - Image total
+     -
+     - -82.9 dBFS
+     - 8.0e-5
+   * - Offset grid
+     - ``o``, 2^-6 LSB
+     - offset -109.1 dBFS
+     - 2 × 0.229 × 2^-6 = 0.0072 LSB
+   * - Gain product cut
+     - columns below 2^-6 LSB
+     - offset -106.4 dBFS
+     - A row with a non-zero digit loses ``(2^k - 1) / 2^(k+1)`` of the kept
+       LSB on average and a zero row nothing, so the loss follows the lane's
+       digits: 2 × 0.313 × 2^-6 = 0.0098 LSB
+   * - Skew product cut
+     - columns below 2^-8 LSB
+     - offset -119.9 dBFS
+     - As above, 2 × 0.265 × 2^-8 = 0.0021 LSB
+   * - Derivative rounding
+     - ``dr = d >>> 1``, 8 LSB/Ts
+     - offset -105.0 dBFS
+     - ``d`` comes in whole halves of the ``dr`` LSB, so rounding half up
+       adds 2 LSB/Ts to every derivative, which the skew turns into a lane
+       offset: 2 × 0.499 × 0.00576 × 2 = 0.0115 LSB
+   * - Offset total
+     -
+     - -96.5 dBFS
+     - 0.0305 LSB
+   * - Floor of ``u``
+     - 1/16 LSB
+     - 0.018 LSB rms
+     - 2^-4 / √12
+   * - Floor of ``r``
+     - 8 LSB
+     - 0.021 LSB rms
+     - 8 / √12 × 1.615 × 0.00576, where 1.615 is
+       ``sqrt(2 sum h_j^2) / 256``
+   * - Differentiator row cut
+     - 4 LSB/Ts
+     - 0.033 LSB rms
+     - Twelve digits lose two fractions each: √(24 / 12) × 4 × 0.00576
+   * - Rounding of ``dr``
+     - 8 LSB/Ts
+     - 0.013 LSB rms
+     - 8 / √12 × 0.00576
+   * - Product cuts
+     -
+     - 0.008 LSB rms
+     - Gain rows √(3 / 12) × 2^-6, skew rows √(2 / 12) × 2^-8
+   * - Output rounding
+     - 1/4 LSB
+     - 0.072 LSB rms
+     - 2^-2 / √12
+   * - Noise total
+     -
+     - 0.085 LSB rms
+     - 10.6 dB under 0.289 LSB
+
+Roundings that are not listed under images (the floors, cuts and the output
+rounding) are uncorrelated with the signal to first order and land in the
+image bins only as part of the noise floor, well under -110 dBFS per bin.
+
+The differentiator sets the image total. Seven taps can hold the ±1%
+flatness (±0.94% with 13 digits), but their error at 0.40 fs is 0.0236 and
+the image total would reach -81.8 dBFS. The eight taps 257, -116, 64, -36,
+20, -10, 4, -1 need 14 digits, hold ±0.83% and keep their error at the band
+edge, where w weights it most, to 0.0199.
+
+The gain is applied on 10 bits and the skew on 10 bits because both need five
+Booth digits from 9 bits up, so the tenth bit costs no row. An 8-bit gain
+(four digits) would put the gain grid at -86.1 dBFS and break the image total.
+The offset is applied at the bank's 2^-6 LSB, since its row costs only 13
+bits and a coarser grid would take most of the offset budget. The
+differentiator works on ``u`` floored to 8 LSB because only its rows above
+the cut grow with the width of ``r``. Floored to 16 LSB it would save four
+partial-product bits and take the noise total to 0.093 LSB rms.
+
+``dv/pymodel/budget.py`` evaluates the equations of the interface
+specification in integer arithmetic. Over 32 range-edge seeds of 8,192 words
+the worst tone image is -86.4 dBFS (0.40 fs), the worst tone offset spur
+-101.2 dBFS, and the noise case reaches -97.3 dBFS image and -102.2 dBFS
+offset by residual fit. The worst lane carries 0.090 LSB rms of rounding
+noise against the budget's 0.085, so the noise figure has little margin left.
+Zero coefficients give exactly ``4x``, and every intermediate value stays
+within its width for full-scale input alternating along the stream with
+coefficients at their range ends.
+
+Area. The count below takes 4.5 cells per partial-product bit and one cell
+per flop, and it leaves out Booth selection and the fast carry-propagate
+adders, which synthesis will add.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Per lane
+     - Partial-product bits
+     - Flops
+     - Cells
+   * - Gain and offset, stage 1
+     - 79
+     - 29 (``x``, ``u``)
+     - 385
+   * - Differentiator, stages 2 and 3
+     - 180
+     - 46 (two ``u``, ``dr``)
+     - 856
+   * - Skew product and output, stages 4 and 5
+     - 83
+     - 29
+     - 403
+   * - Total
+     - 342
+     - 104
+     - 1,643
 
 Coefficient bank and commit
 ---------------------------

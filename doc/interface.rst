@@ -137,63 +137,128 @@ Number formats
    * - Skew coefficient ``t``
      - 12, signed
      - K × 2^-18 Ts
-     - -2048..2047 (about ±1.36 ps); ``K`` is the differentiator gain below
+     - -2048..2047 (about ±1.41 ps); ``K`` is the differentiator gain below
    * - Statistics tap ``s``
      - 13, signed
      - 1/2 LSB
      - -4095..4095
 
 Ts is the converter's sample period, 1/5.76 GHz = 173.6 ps, so one skew LSB is
-about 0.66 fs. The coefficient ranges cover the specified correction range of
+about 0.69 fs. The coefficient ranges cover the specified correction range of
 ±32 LSB offset, ±3% gain and ±1 ps skew with margin at both ends.
 
 Correction path
 ---------------
 
 Each lane applies the gain first and the offset after it, then removes the
-skew error with the derivative of the gain-corrected stream. For lane k of
-input word n, with ``x`` the input sample (forced to zero in a word whose
-``adc_valid`` is low) and ``o``, ``g``, ``t`` the lane's applied coefficients:
+skew error with the derivative of the gain-corrected stream. Both products are
+built from radix-4 Booth digits of the applied coefficient. A 10-bit two's
+complement value v with bits ``v[9:0]`` has the five digits
 
 .. code-block:: text
 
-   ga = g >>> 1                                   11 bits, LSB 2^-15
-   u  = ((x * (32768 + ga)) >>> 9) - o            19 bits, LSB 2^-6 LSB
-   r  = u >>> 9                                   10 bits, LSB 8 LSB
+   B_i(v) = v[2i-1] + v[2i] - 2 * v[2i+1]         i = 0..4, with v[-1] = 0
 
-   d  = sum over j = 1..8 of h_j * (r[m+j] - r[m-j])       20 bits
-   h  = 247, -111, 62, -36, 20, -10, 4, -1                  (h_1 .. h_8)
-   dr = (d + 256) >>> 9                           11 bits, LSB 16 LSB / Ts
+so that v is the sum of ``B_i(v) * 4^i`` and every digit lies in -2..2. Each
+digit gives one row of its product. The row of a negative digit is formed as
+its one's complement, ``B_i * m - 1`` for a multiplicand m, and below, ``n_i``
+is 1 for a negative digit and 0 otherwise. The low columns of the first rows
+are dropped, which the equations write as a floor of each row.
 
-   ta = t >>> 2                                   10 bits, LSB 2^-16 Ts
-   a  = (u * 64) - (ta * dr) + 512
-   y  = sat(a >>> 10, -8192, 8191)                14 bits, LSB 1/4 LSB
+For lane k of input word n, with ``x`` the input sample (forced to zero in a
+word whose ``adc_valid`` is low) and ``o``, ``g``, ``t`` the lane's applied
+coefficients:
 
-Here ``m = 16n + k`` and ``r[m]`` is the floored ``u`` of stream sample m,
-whatever word it belongs to. The differentiator of lanes 8 to 15 reaches into
-the next input word and that of lanes 0 to 7 into the previous one. Every
-intermediate value fits its width, so no other rounding or wrap takes place.
-The floor of ``r`` adds the same bias to every sample, which the
-antisymmetric taps cancel exactly.
+.. code-block:: text
+
+   ga = g >>> 2                                          10 bits, LSB 2^-14
+   p  = sum over i = 0..3 of ((B_i(ga) * x - n_i) * 4^i) >>> 8
+        + B_4(ga) * x                                    14 bits, LSB 2^-6 LSB
+   z  = 64 * x + p - o + 3                               19 bits, LSB 2^-6 LSB
+   u  = z >>> 2                                          17 bits, LSB 1/16 LSB
+   r  = u >>> 7                                          10 bits, LSB 8 LSB
+
+   d  = 16 + sum over the 14 digits of the taps of
+        ((ra * 2^e) >>> 7) + (((-rb - 1) * 2^e) >>> 7)   13 bits, LSB 4 LSB/Ts
+   dr = d >>> 1                                          12 bits, LSB 8 LSB/Ts
+
+   ta = t >>> 2                                          10 bits, LSB 2^-16 Ts
+   c_i = -B_i(ta)                                        i = 0..4
+   q  = sum over i = 0..2 of ((c_i * dr - n_i) * 4^i) >>> 5
+        + 2 * c_3 * dr + 8 * c_4 * dr                    16 bits, LSB 2^-8 LSB
+   a  = 16 * u + q + 33                                  21 bits, LSB 2^-8 LSB
+   y  = sat(a >>> 6, -8192, 8191)                        14 bits, LSB 1/4 LSB
+
+In ``q``, ``n_i`` is 1 when ``c_i`` is negative. The differentiator
+taps are h = 257, -116, 64, -36, 20, -10, 4, -1 (h_1 to h_8), written as
+fourteen signed powers of two:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap
+     - h_j
+     - Digits
+   * - 1
+     - 257
+     - +2^8, +2^0
+   * - 2
+     - -116
+     - -2^7, +2^4, -2^2
+   * - 3
+     - 64
+     - +2^6
+   * - 4
+     - -36
+     - -2^5, -2^2
+   * - 5
+     - 20
+     - +2^4, +2^2
+   * - 6
+     - -10
+     - -2^3, -2^1
+   * - 7
+     - 4
+     - +2^2
+   * - 8
+     - -1
+     - -2^0
+
+A digit +2^e of tap j takes ``ra = r[m+j]`` and ``rb = r[m-j]``, and a digit
+-2^e takes ``ra = r[m-j]`` and ``rb = r[m+j]``. Here ``m = 16n + k`` and
+``r[m]`` is the ``r`` of stream sample m, whatever word it belongs to. As an
+example, the digit -2^5 of tap 4 adds ``(r[m-4] * 32) >>> 7`` and
+``((-r[m+4] - 1) * 32) >>> 7``. The differentiator of lanes 8 to 15 reaches
+into the next input word and that of lanes 0 to 7 into the previous one.
+Every intermediate value fits its width, so no other rounding or wrap takes
+place.
+
+The constants 3, 16 and 33 hold the rounding half of ``u``, ``dr`` and ``y``
+together with the average loss of the dropped columns. In the differentiator
+the two floored rows of a digit below 2^7 lose one plus the difference of the
+dropped fractions of ``ra`` and ``rb``, and that difference averages to zero,
+so the 16 is made of one for each of the twelve digits below 2^7, 1 and 2 for
+the one's complements of the digits at 2^7 and 2^8, and 1 for the half of
+``dr``. With ``o = g = t = 0`` every digit is zero, so
+``u = 16x`` and ``y = 4x`` exactly.
 
 The differentiator is antisymmetric, so its phase is exactly 90 degrees. Its
-gain ``|D(w)| / w`` over 0.02 to 0.40 fs stays within ±0.73% of its mean,
-which is 256 K with K = 0.99898. One skew LSB therefore moves a lane's
+gain ``|D(w)| / w`` over 0.02 to 0.40 fs stays within ±0.83% of its mean,
+which is 256 K with K = 1.0395. One skew LSB therefore moves a lane's
 corrected sampling instant by K × 2^-18 Ts. The loop learns ``t`` through the
 same path, so K only matters to a host that loads skew values computed from a
 measured delay.
 
-The lanes apply gain one bit and skew two bits coarser than the bank holds,
-and the differentiator works on ``u`` floored to 8 LSB. These widths were
-chosen for area. A lane-to-lane difference in the discarded gain bit moves an
-image by less than 2^-16 (-96 dBc), and in the discarded skew bits by less
-than 2^-16 Ts times the signal's angular frequency (-88 dBc at 0.40 fs). The
-coarse derivative is good to about 8 LSB/Ts, and once scaled by the skew this
-stays below 0.07 LSB at the output.
+The lanes apply gain and skew two bits coarser than the bank holds, drop the
+product columns below 2^-6 LSB in the gain product and below 2^-8 LSB in the
+skew product, and build the derivative from ``u`` floored to 8 LSB. Each of
+these choices has its share of the error budget in *Pecos-TIADC design
+description*, Error budget. Together they stay 10 dB under the image and
+offset targets for range-edge mismatch.
 
 Invalid words. ``x`` is forced to zero in a word whose ``adc_valid`` is low,
 and the output word is zero with ``out_valid`` low. The neighbours of such a
-word still see its ``r = (-o) >>> 9`` in their differentiator. Software
+word still see its ``r = (3 - o) >>> 9`` in their differentiator. Software
 that needs clean output after a gap discards the word on each side.
 
 Latency. A word presented in cycle c appears on ``out_data`` in cycle c+6,
