@@ -207,7 +207,7 @@ image bins only as part of the noise floor, well under -110 dBFS per bin.
 The differentiator sets the image total. Seven taps can hold the ±1%
 flatness (±0.94% with 13 digits), but their error at 0.40 fs is 0.0236 and
 the image total would reach -81.8 dBFS. The eight taps 257, -116, 64, -36,
-20, -10, 4, -1 need 14 digits, hold ±0.83% and keep their error at the band
+20, -10, 4, -1 need 14 digits, hold ±0.84% and keep their error at the band
 edge, where w weights it most, to 0.0199.
 
 The gain is applied on 10 bits and the skew on 10 bits because both need five

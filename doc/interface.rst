@@ -243,7 +243,7 @@ the one's complements of the digits at 2^7 and 2^8, and 1 for the half of
 ``u = 16x`` and ``y = 4x`` exactly.
 
 The differentiator is antisymmetric, so its phase is exactly 90 degrees. Its
-gain ``|D(w)| / w`` over 0.02 to 0.40 fs stays within ±0.83% of its mean,
+gain ``|D(w)| / w`` over 0.02 to 0.40 fs stays within ±0.84% of its mean,
 which is 256 K with K = 1.0395. One skew LSB therefore moves a lane's
 corrected sampling instant by K × 2^-18 Ts. The loop learns ``t`` through the
 same path, so K only matters to a host that loads skew values computed from a
@@ -258,7 +258,8 @@ offset targets for range-edge mismatch.
 
 Invalid words. ``x`` is forced to zero in a word whose ``adc_valid`` is low,
 and the output word is zero with ``out_valid`` low. The neighbours of such a
-word still see its ``r = (3 - o) >>> 9`` in their differentiator. Software
+word still see its ``r``, computed by the equations above with x = 0, in
+their differentiator. Software
 that needs clean output after a gap discards the word on each side.
 
 Latency. A word presented in cycle c appears on ``out_data`` in cycle c+6,

@@ -26,28 +26,81 @@ int coef_bits(CoefKind kind) {
   return kOffsetBits;
 }
 
+BoothDigits booth_digits(int32_t value) {
+  const uint32_t mask = (1u << kBoothBits) - 1u;
+  const uint32_t field = static_cast<uint32_t>(value) & mask;
+  auto bit = [field](int index) {
+    return index < 0 ? 0 : static_cast<int32_t>((field >> index) & 1u);
+  };
+  BoothDigits digits{};
+  for (int i = 0; i < kBoothDigits; ++i) {
+    digits[i] = bit(2 * i - 1) + bit(2 * i) - 2 * bit(2 * i + 1);
+  }
+  return digits;
+}
+
+int32_t gain_product(int32_t x, int32_t gain_applied) {
+  const BoothDigits digits = booth_digits(gain_applied);
+
+  // Rows 0 to 3 lose their columns below 2^8, and with them the carry-in
+  // that would complete a negative row
+  int64_t product = 0;
+  for (int i = 0; i < kBoothDigits - 1; ++i) {
+    const int64_t row = int64_t{digits[i]} * x - (digits[i] < 0 ? 1 : 0);
+    product += shift_right(row * (int64_t{1} << (2 * i)), 8);
+  }
+  product += int64_t{digits[kBoothDigits - 1]} * x;
+  return static_cast<int32_t>(product);
+}
+
 int32_t gain_stage(int32_t x, int32_t offset, int32_t gain) {
-  const int64_t gain_applied = shift_right(gain, 1);
-  const int64_t product = int64_t{x} * (32768 + gain_applied);
-  return static_cast<int32_t>(shift_right(product, 9) - offset);
+  const int32_t gain_applied = static_cast<int32_t>(shift_right(gain, 2));
+  const int64_t z = int64_t{64} * x + gain_product(x, gain_applied) - offset +
+                    kGainBias;
+  return static_cast<int32_t>(shift_right(z, 2));
 }
 
 int32_t diff_input(int32_t u) {
-  return static_cast<int32_t>(shift_right(u, 9));
+  return static_cast<int32_t>(shift_right(u, 7));
+}
+
+int32_t diff_sum(const DiffWindow& r) {
+  int64_t sum = kDiffBias;
+  for (const DiffDigit& digit : kDiffDigit) {
+    const int64_t ahead = r[kDiffTaps + digit.tap];
+    const int64_t behind = r[kDiffTaps - digit.tap];
+    const int64_t ra = digit.sign > 0 ? ahead : behind;
+    const int64_t rb = digit.sign > 0 ? behind : ahead;
+    const int64_t weight = int64_t{1} << digit.exponent;
+    sum += shift_right(ra * weight, 7) + shift_right((-rb - 1) * weight, 7);
+  }
+  return static_cast<int32_t>(sum);
 }
 
 int32_t diff_output(const DiffWindow& r) {
-  int64_t sum = 0;
-  for (int j = 1; j <= kDiffTaps; ++j) {
-    sum += int64_t{kDiffTap[j - 1]} * (r[kDiffTaps + j] - r[kDiffTaps - j]);
+  return static_cast<int32_t>(shift_right(diff_sum(r), 1));
+}
+
+int32_t skew_product(int32_t dr, int32_t skew_applied) {
+  const BoothDigits digits = booth_digits(skew_applied);
+
+  // Negated digits make the product subtract, and rows 0 to 2 are floored
+  // at 2^5
+  int64_t product = 0;
+  for (int i = 0; i < 3; ++i) {
+    const int64_t digit = -digits[i];
+    const int64_t row = digit * dr - (digit < 0 ? 1 : 0);
+    product += shift_right(row * (int64_t{1} << (2 * i)), 5);
   }
-  return static_cast<int32_t>(shift_right(sum + 256, 9));
+  product += 2 * int64_t{-digits[3]} * dr + 8 * int64_t{-digits[4]} * dr;
+  return static_cast<int32_t>(product);
 }
 
 int32_t skew_stage(int32_t u, int32_t dr, int32_t skew) {
-  const int64_t skew_applied = shift_right(skew, 2);
-  const int64_t acc = int64_t{u} * 64 - skew_applied * dr + 512;
-  const int64_t y = shift_right(acc, 10);
+  const int32_t skew_applied = static_cast<int32_t>(shift_right(skew, 2));
+  const int64_t acc =
+      int64_t{16} * u + skew_product(dr, skew_applied) + kOutBias;
+  const int64_t y = shift_right(acc, 6);
   return static_cast<int32_t>(std::clamp<int64_t>(y, kOutMin, kOutMax));
 }
 

@@ -48,131 +48,247 @@ void test_shifts_and_fields() {
   check_equal(tic::sign_extend(0x7FFu, 12), 2047, "12-bit 0x7FF");
 }
 
+void check_digits(int32_t value, const tic::BoothDigits& want,
+                  const char* what) {
+  ++checks;
+  if (tic::booth_digits(value) != want) {
+    ++failures;
+    std::printf("FAIL: %s\n", what);
+  }
+}
+
+void test_booth_digits() {
+  // -331 is 10 1011 0101: B0 = 0+1-0, B1 = 0+1-0, B2 = 0+1-2, B3 = 1+0-2,
+  // B4 = 1+0-2, and 1 + 4 - 16 - 64 - 256 = -331
+  check_digits(-331, {1, 1, -1, -1, -1}, "Booth digits of -331");
+  check_digits(331, {-1, -1, 1, 1, 1}, "Booth digits of 331");
+  check_digits(511, {-1, 0, 0, 0, 2}, "Booth digits of 511");
+  check_digits(-512, {0, 0, 0, 0, -2}, "Booth digits of -512");
+  check_digits(250, {-2, -1, 0, 0, 1}, "Booth digits of 250");
+  check_digits(-250, {-2, 2, 0, 0, -1}, "Booth digits of -250");
+  check_digits(0, {0, 0, 0, 0, 0}, "Booth digits of 0");
+
+  bool sums = true;
+  bool bounded = true;
+  for (int32_t v = -512; v <= 511; ++v) {
+    const tic::BoothDigits digits = tic::booth_digits(v);
+    int32_t sum = 0;
+    for (int i = 0; i < tic::kBoothDigits; ++i) {
+      sum += digits[i] << (2 * i);
+      bounded = bounded && digits[i] >= -2 && digits[i] <= 2;
+    }
+    sums = sums && sum == v;
+  }
+  check(sums, "Booth digits sum back to every 10-bit value");
+  check(bounded, "Booth digits within -2..2");
+
+  // Every tap is the sum of its digits, twelve of them below 2^7
+  bool taps = true;
+  int low = 0;
+  std::array<int32_t, tic::kDiffTaps> sum{};
+  for (const tic::DiffDigit& digit : tic::kDiffDigit) {
+    sum[digit.tap - 1] += digit.sign * (1 << digit.exponent);
+    low += digit.exponent < 7;
+  }
+  for (int j = 0; j < tic::kDiffTaps; ++j) {
+    taps = taps && sum[j] == tic::kDiffTap[j];
+  }
+  check(taps, "tap digits sum to the taps");
+  check_equal(low, 12, "tap digits below 2^7");
+}
+
 void test_bypass_is_four_x() {
-  bool exact = true;
+  bool exact_u = true;
+  bool exact_y = true;
   for (int x = -2048; x <= 2047; ++x) {
     const int32_t u = tic::gain_stage(x, 0, 0);
-    for (int dr : {-1024, -1, 0, 1, 1023}) {
-      if (tic::skew_stage(u, dr, 0) != 4 * x) exact = false;
+    exact_u = exact_u && u == 16 * x && tic::gain_product(x, 0) == 0;
+    for (int dr : {-2048, -1077, -1, 0, 1, 1078, 2047}) {
+      exact_y = exact_y && tic::skew_stage(u, dr, 0) == 4 * x;
     }
   }
-  check(exact, "zero coefficients give exactly 4x for every input code");
+  check(exact_u, "zero gain and offset give u = 16x for every input code");
+  check(exact_y, "zero coefficients give exactly 4x for every input code");
+  check_equal(tic::skew_product(1078, 0), 0, "zero skew, no product");
 }
 
 void test_lane_examples() {
-  // x = 1000, g = 100 (applied 50), o = 64:
-  // u = floor(1000 * 32818 / 512) - 64 = 64097 - 64
-  check_equal(tic::gain_stage(1000, 64, 100), 64033, "u positive example");
-  check_equal(tic::diff_input(64033), 125, "r positive example");
-  check_equal(tic::skew_stage(64033, 0, 0), 4002, "y positive example");
+  // x = 1000, g = -1324 (ga = -331, digits 1, 1, -1, -1, -1). Rows:
+  //   1000 >>> 8 = 3, 4000 >>> 8 = 15, (-1001 * 16) >>> 8 = -63,
+  //   (-1001 * 64) >>> 8 = -251, top row -1000, so p = -1296
+  // against the exact -1292.97.
+  check_equal(tic::gain_product(1000, -331), -1296, "gain rows, x positive");
+  // z = 64000 - 1296 - 0 + 3 = 62707, u = 15676, r = 122
+  check_equal(tic::gain_stage(1000, 0, -1324), 15676, "u positive example");
+  check_equal(tic::diff_input(15676), 122, "r positive example");
+  // With o = 64: z = 62643, u = 15660, y = (250560 + 33) >>> 6 = 3915
+  check_equal(tic::gain_stage(1000, 64, -1324), 15660, "u with offset");
+  check_equal(tic::skew_stage(15660, 0, 0), 3915, "y positive example");
 
-  // x = -1000, g = -100 (applied -50), o = -64:
-  // u = floor(-1000 * 32718 / 512) + 64 = -63903 + 64
-  check_equal(tic::gain_stage(-1000, -64, -100), -63839, "u negative example");
-  check_equal(tic::diff_input(-63839), -125, "r negative example");
-  check_equal(tic::skew_stage(-63839, 0, 0), -3990, "y negative example");
+  // x = -1000, g = 1324 (ga = 331, digits -1, -1, 1, 1, 1). Rows:
+  //   999 >>> 8 = 3, 3996 >>> 8 = 15, -16000 >>> 8 = -63,
+  //   -64000 >>> 8 = -250, top row -1000, so p = -1295
+  check_equal(tic::gain_product(-1000, 331), -1295, "gain rows, x negative");
+  // o = -64: z = -64000 - 1295 + 64 + 3 = -65228, u = -16307, r = -128,
+  // y = (-260912 + 33) >>> 6 = -4077
+  check_equal(tic::gain_stage(-1000, -64, 1324), -16307, "u negative example");
+  check_equal(tic::diff_input(-16307), -128, "r negative example");
+  check_equal(tic::skew_stage(-16307, 0, 0), -4077, "y negative example");
 
-  // Odd gain loses its low bit: g = 101 applies as 50
-  check_equal(tic::gain_stage(1000, 64, 101), 64033, "gain LSB dropped");
-  check_equal(tic::gain_stage(1000, 64, -101),
-              ((1000 * (32768 - 51)) >> 9) - 64, "negative gain floors");
+  // The lane drops two gain bits: -1321 floors to -331, -1320 is -330
+  check_equal(tic::gain_stage(1000, 64, -1321), 15660, "gain LSBs dropped");
+  check_equal(tic::gain_stage(1000, 64, -1320), 15662, "next applied gain");
 
-  // Invalid word: x = 0 leaves u = -o, floored into r
+  // Invalid word, x = 0: only the one's complements of negative rows below
+  // the cut are left. ga = -331 has two there, so p = -2 and o = 3 gives
+  // z = -2, u = -1, r = -1. The short form (3 - o) >>> 9 would give 0.
+  check_equal(tic::diff_input(tic::gain_stage(0, 3, -1324)), -1,
+              "invalid word r, negative rows");
   check_equal(tic::diff_input(tic::gain_stage(0, 4095, 2047)), -8,
               "invalid word r for o = 4095");
   check_equal(tic::diff_input(tic::gain_stage(0, -4096, -2048)), 8,
               "invalid word r for o = -4096");
-  check_equal(tic::diff_input(tic::gain_stage(0, 1, 0)), -1,
+  check_equal(tic::diff_input(tic::gain_stage(0, 1, 0)), 0,
               "invalid word r for o = 1");
 
-  // u = 64000, t = -2048 (applied -512), dr = 1000:
-  // (4096000 + 512000 + 512) / 1024 = 4500.5
-  check_equal(tic::skew_stage(64000, 1000, -2048), 4500, "y skew example");
-  check_equal(tic::skew_stage(0, 100, 200), -5, "y small skew term");
-  check_equal(tic::skew_stage(0, 100, 203), -5, "skew two LSBs dropped");
-
-  // Skew loses two bits: t = 204 applies 51, t = -201 floors to -51
-  check_equal(tic::skew_stage(0, 1000, 203), -49, "applied skew 50");
-  check_equal(tic::skew_stage(0, 1000, 204), -50, "applied skew 51");
-  check_equal(tic::skew_stage(0, 1000, -200), 49, "applied skew -50");
-  check_equal(tic::skew_stage(0, 1000, -201), 50, "negative skew floors");
+  // Skew product, t = 1000 (ta = 250, digits -2, -1, 0, 0, 1, negated
+  // 2, 1, 0, 0, -1), dr = 300: 600 >>> 5 = 18, 1200 >>> 5 = 37, top row
+  // 8 * -300, so q = -2345 against the exact -2343.75
+  check_equal(tic::skew_product(300, 250), -2345, "skew rows, dr positive");
+  // dr = -300: -600 >>> 5 = -19, -1200 >>> 5 = -38, + 2400
+  check_equal(tic::skew_product(-300, 250), 2343, "skew rows, dr negative");
+  // t = -1000 (ta = -250, negated digits 2, -2, 0, 0, 1): 600 >>> 5 = 18,
+  // (-601 * 4) >>> 5 = -76, + 2400
+  check_equal(tic::skew_product(300, -250), 2342, "skew rows, negative digit");
+  // a = 16 * 15676 - 2345 + 33 = 248504, y = 3882
+  check_equal(tic::skew_stage(15676, 300, 1000), 3882, "y skew example");
+  check_equal(tic::skew_stage(15676, 300, 1003), 3882, "skew LSBs dropped");
+  check_equal(tic::skew_stage(0, 300, -997), (2342 + 33) >> 6,
+              "negative skew floors");
+  check_equal(tic::skew_product(300, -251), 2352, "next applied skew");
 }
 
 void test_differentiator() {
+  // A flat stream: each of the twelve low digits gives floor(c) +
+  // floor(-c - 2^e/128) = -1, the digits at 2^7 and 2^8 -1 and -2, so
+  // d = 16 - 15 = 1 for any level
   tic::DiffWindow window{};
-  check_equal(tic::diff_output(window), 0, "flat stream");
+  check_equal(tic::diff_sum(window), 1, "flat stream d");
+  check_equal(tic::diff_output(window), 0, "flat stream dr");
+  window.fill(100);
+  check_equal(tic::diff_sum(window), 1, "flat stream at 100");
+  window.fill(-271);
+  check_equal(tic::diff_sum(window), 1, "flat stream at -271");
 
-  // One neighbour: d = h1 = 247 rounds to zero, d = 494 to one
+  // r[m+1] = 1 lifts the 2^8 digit of tap 1 from 0 - 2 to 2 - 2
+  window = tic::DiffWindow{};
   window[tic::kDiffTaps + 1] = 1;
-  check_equal(tic::diff_output(window), 0, "unit step at m+1");
-  window[tic::kDiffTaps + 1] = 2;
-  check_equal(tic::diff_output(window), 1, "step of two at m+1");
+  check_equal(tic::diff_sum(window), 3, "unit step at m+1, d");
+  check_equal(tic::diff_output(window), 1, "unit step at m+1, dr");
   window[tic::kDiffTaps + 1] = 0;
-  window[tic::kDiffTaps - 1] = 2;
-  check_equal(tic::diff_output(window), -1, "step of two at m-1");
-
-  // Rounding edges: d = 247 + 20 - 10 - 1 = 256 and d = 247 + 2 * 4 = 255
-  window = tic::DiffWindow{};
-  for (int j : {1, 5, 6, 8}) window[tic::kDiffTaps + j] = 1;
-  check_equal(tic::diff_output(window), 1, "d = 256 rounds up");
-  window = tic::DiffWindow{};
-  window[tic::kDiffTaps + 1] = 1;
-  window[tic::kDiffTaps + 7] = 2;
-  check_equal(tic::diff_output(window), 0, "d = 255 rounds down");
-  window = tic::DiffWindow{};
-  for (int j : {1, 5, 6, 8}) window[tic::kDiffTaps - j] = 1;
-  check_equal(tic::diff_output(window), 0, "d = -256 rounds up");
-  window = tic::DiffWindow{};
   window[tic::kDiffTaps - 1] = 1;
-  window[tic::kDiffTaps - 6] = -1;
-  check_equal(tic::diff_output(window), -1, "d = -257 rounds down");
+  check_equal(tic::diff_sum(window), -1, "unit step at m-1, d");
+  check_equal(tic::diff_output(window), -1, "unit step at m-1, dr");
 
-  // Ramp of slope c: d = c * 2 * sum(j * h_j) = 254 c
+  // Column example: r[m-4] = 5. The -2^5 digit of tap 4 adds
+  // (5 * 32) >>> 7 + (-1 * 32) >>> 7 = 1 - 1 instead of 0 - 1, and the
+  // -2^2 digit 20 >>> 7 - 1 = -1 as before
+  window = tic::DiffWindow{};
+  window[tic::kDiffTaps - 4] = 5;
+  check_equal(tic::diff_sum(window), 2, "tap 4 column example");
+  // r[m-4] = 3, r[m+4] = -2: both digits of tap 4 give 0 + (1 * 2^e) >>> 7
+  window[tic::kDiffTaps - 4] = 3;
+  window[tic::kDiffTaps + 4] = -2;
+  check_equal(tic::diff_sum(window), 3, "tap 4 both sides");
+
+  // Ramp of 10 per sample. Digit by digit: 38, 0 | -41, 4, -2 | 29 |
+  // -21, -4 | 12, 2 | -8, -2 | 4 | -2, sum 9, so d = 25 and dr = 12
+  // (the exact sum over 128 is 266 * 10 / 128 = 20.8)
   for (int i = 0; i < static_cast<int>(window.size()); ++i) {
-    window[i] = 63 * (i - tic::kDiffTaps);
+    window[i] = 10 * (i - tic::kDiffTaps);
   }
-  check_equal(tic::diff_output(window), 31, "ramp of 63 per sample");
+  check_equal(tic::diff_sum(window), 25, "ramp of 10 per sample");
+  check_equal(tic::diff_output(window), 12, "ramp of 10 per sample, dr");
   for (int i = 0; i < static_cast<int>(window.size()); ++i) {
-    window[i] = 50 * (i - tic::kDiffTaps);
+    window[i] = -10 * (i - tic::kDiffTaps);
   }
-  check_equal(tic::diff_output(window), 25, "ramp of 50 per sample");
+  check_equal(tic::diff_sum(window), -23, "ramp of -10 per sample");
 }
 
 void test_saturation_and_widths() {
-  // Largest positive: x = 2047, g = 2047, o = -4096
+  // Largest positive: x = 2047, g = 2047 (ga = 511, digits -1, 0, 0, 0, 2),
+  // o = -4096. p = (-2048 >>> 8) + 2 * 2047 = 4086,
+  // z = 131008 + 4086 + 4096 + 3 = 139193, u = 34798, r = 271
+  check_equal(tic::gain_product(2047, 511), 4086, "p at the positive end");
   const int32_t u_max = tic::gain_stage(2047, -4096, 2047);
-  check_equal(u_max, 135098 + 4096, "u at the positive end");
+  check_equal(u_max, 34798, "u at the positive end");
+  check_equal(tic::diff_input(u_max), 271, "r at the positive end");
   check_equal(tic::skew_stage(u_max, 0, 0), 8191, "y saturates high");
 
-  // Largest negative: x = -2048, g = 2047, o = 4095
+  // Largest negative: x = -2048, g = 2047, o = 4095. p = (2047 >>> 8) -
+  // 4096 = -4089, z = -131072 - 4089 - 4095 + 3 = -139253, u = -34814
+  check_equal(tic::gain_product(-2048, 511), -4089, "p at the negative end");
   const int32_t u_min = tic::gain_stage(-2048, 4095, 2047);
-  check_equal(u_min, -135164 - 4095, "u at the negative end");
+  check_equal(u_min, -34814, "u at the negative end");
+  check_equal(tic::diff_input(u_min), -272, "r at the negative end");
   check_equal(tic::skew_stage(u_min, 0, 0), -8192, "y saturates low");
 
-  // Edges of the output range
-  check_equal(tic::skew_stage(131063, 0, 0), 8191, "y just below the top");
-  check_equal(tic::skew_stage(131064, 0, 0), 8191, "y clamped from 8192");
-  check_equal(tic::skew_stage(-131080, 0, 0), -8192, "y exactly at the bottom");
-  check_equal(tic::skew_stage(-131081, 0, 0), -8192, "y clamped from -8193");
-  check_equal(tic::skew_stage(0, 1023, -2048), 512, "skew term alone");
-  check_equal(tic::skew_stage(0, -1024, -2048), -512,
+  // Edges of the output range, y = (16u + 33) >>> 6
+  check_equal(tic::skew_stage(32761, 0, 0), 8190, "y below the top");
+  check_equal(tic::skew_stage(32762, 0, 0), 8191, "y at the top");
+  check_equal(tic::skew_stage(32766, 0, 0), 8191, "y clamped from 8192");
+  check_equal(tic::skew_stage(-32766, 0, 0), -8191, "y above the bottom");
+  check_equal(tic::skew_stage(-32767, 0, 0), -8192, "y at the bottom");
+  check_equal(tic::skew_stage(-32771, 0, 0), -8192, "y clamped from -8193");
+
+  // Skew term alone, t = -2048 (ta = -512, negated top digit 2):
+  // q = 16 * 1023 = 16368, (16368 + 33) >>> 6 = 256
+  check_equal(tic::skew_stage(0, 1023, -2048), 256, "skew term alone");
+  check_equal(tic::skew_stage(0, -1024, -2048), -256,
               "skew term alone, negative");
-  check_equal(tic::skew_stage(131000, 1023, -2048), 8191,
+  check_equal(tic::skew_stage(32000, 1023, -2048), 8191,
               "skew term saturates");
 
-  // Specified widths hold at the extremes
-  check(u_max < (1 << 18) && u_min >= -(1 << 18), "u fits 19 bits");
-  check(tic::diff_input(u_max) < 512 && tic::diff_input(u_min) >= -512,
-        "r fits 10 bits");
+  // Steepest window: r at 271 and -272 against the sign of each tap. Its
+  // low digits give 2 * floor(271 * 2^e / 128) and the +2^4 digit of tap 2
+  // -68, 2140 in all, so d = 2156. Mirrored it is 16 - 2170.
+  check(u_max < (1 << 16) && u_min >= -(1 << 16), "u fits 17 bits");
   tic::DiffWindow worst{};
+  tic::DiffWindow mirrored{};
   for (int j = 1; j <= tic::kDiffTaps; ++j) {
     const bool positive = tic::kDiffTap[j - 1] > 0;
     worst[tic::kDiffTaps + j] = tic::diff_input(positive ? u_max : u_min);
     worst[tic::kDiffTaps - j] = tic::diff_input(positive ? u_min : u_max);
+    mirrored[tic::kDiffTaps + j] = worst[tic::kDiffTaps - j];
+    mirrored[tic::kDiffTaps - j] = worst[tic::kDiffTaps + j];
   }
+  const int32_t d_max = tic::diff_sum(worst);
+  const int32_t d_min = tic::diff_sum(mirrored);
+  check_equal(d_max, 2156, "d at the steepest window");
+  check_equal(d_min, -2154, "d at the mirrored window");
+  check(d_max < 4096 && d_min >= -4096, "d fits 13 bits");
   const int32_t dr_max = tic::diff_output(worst);
-  check_equal(dr_max, 521, "dr at the worst window");
-  check(dr_max > 0 && dr_max < 1024, "dr fits 11 bits");
+  const int32_t dr_min = tic::diff_output(mirrored);
+  check_equal(dr_max, 1078, "dr at the steepest window");
+  check_equal(dr_min, -1077, "dr at the mirrored window");
+
+  // Skew product at the range ends: t = -2048 puts 8 * 2 * dr in q, and
+  // t = 2047 (negated digits 1, 0, 0, 0, -2) 1078 >>> 5 - 16 * 1078
+  check_equal(tic::skew_product(dr_max, -512), 17248, "q at the top");
+  check_equal(tic::skew_product(dr_min, -512), -17232, "q at the bottom");
+  check_equal(tic::skew_product(dr_max, 511), -17215, "q, positive skew");
+  bool fits = true;
+  for (int32_t dr : {dr_max, dr_min}) {
+    for (int32_t ta : {-512, 511}) {
+      const int64_t q = tic::skew_product(dr, ta);
+      fits = fits && q < (1 << 15) && q >= -(1 << 15);
+      for (int32_t u : {u_max, u_min}) {
+        const int64_t a = int64_t{16} * u + q + tic::kOutBias;
+        fits = fits && a < (1 << 20) && a >= -(1 << 20);
+      }
+    }
+  }
+  check(fits, "q fits 16 bits and a 21 bits at the range ends");
 }
 
 // Bit-serial CRC-32, no reflection, kept apart from the model's own
@@ -261,9 +377,11 @@ void test_diff_gain() {
 
   const double k = tic::diff_gain_k();
   check(std::fabs(k - closed) < 1e-7, "K against the sine integral");
-  check(std::fabs(k - 0.99898) < 5e-6, "K equals 0.99898");
-  check(highest / k - 1 < 0.0073 && 1 - lowest / k < 0.0073,
-        "gain ripple within 0.73 percent");
+  check(std::fabs(k - 1.0395) < 5e-5, "K equals 1.0395");
+
+  // The ripple is given to two places, 0.8335 percent at the top
+  check(highest / k - 1 < 0.00835 && 1 - lowest / k < 0.00835,
+        "gain ripple within 0.83 percent");
 }
 
 // Port-level tests
@@ -539,6 +657,7 @@ void test_merge_hold() {
 int main() {
   try {
     test_shifts_and_fields();
+    test_booth_digits();
     test_bypass_is_four_x();
     test_lane_examples();
     test_differentiator();

@@ -8,8 +8,25 @@ import numpy as np
 
 from converter import LANES, Mismatch
 
-DIFF_TAPS = np.array([247, -111, 62, -36, 20, -10, 4, -1], dtype=np.int64)
-K_SPEC = 0.99898
+DIFF_TAPS = np.array([257, -116, 64, -36, 20, -10, 4, -1], dtype=np.int64)
+K_SPEC = 1.0395
+
+# Taps as signed powers of two: (tap j, sign, exponent)
+DIFF_DIGITS = ((1, 1, 8), (1, 1, 0),
+               (2, -1, 7), (2, 1, 4), (2, -1, 2),
+               (3, 1, 6),
+               (4, -1, 5), (4, -1, 2),
+               (5, 1, 4), (5, 1, 2),
+               (6, -1, 3), (6, -1, 1),
+               (7, 1, 2),
+               (8, -1, 0))
+BOOTH_BITS = 10
+BOOTH_DIGITS = 5
+
+# Rounding constants of u, d and a
+GAIN_BIAS = 3
+DIFF_BIAS = 16
+OUT_BIAS = 33
 
 OFFSET_BITS = 13
 GAIN_BITS = 12
@@ -40,7 +57,7 @@ class Coefficients:
         return [int(v) for v in np.concatenate([self.offset, self.gain, self.skew])]
 
     def applied_gain(self) -> np.ndarray:
-        return (self.gain >> 1) * 2.0 ** -15
+        return (self.gain >> 2) * 2.0 ** -14
 
     def applied_skew_ts(self) -> np.ndarray:
         """Skew removed per unit differentiator gain, in Ts."""
@@ -75,15 +92,49 @@ def differentiator_gain(freq_fs) -> np.ndarray:
     return (response / (256.0 * omega.reshape(-1))).reshape(omega.shape)
 
 
+def _row_loss(digits: np.ndarray, dropped_bits: int) -> np.ndarray:
+    """Mean loss of a floored partial-product row, in its kept LSB.
+
+    The multiplicand's low bits are taken as uniform.  A negative row also
+    loses the carry-in of its one's complement, and a row of digit 2 has one
+    random bit fewer.
+    """
+    step = 2.0 ** -dropped_bits
+    loss = {0: 0.0, 1: (1.0 - step) / 2.0, -1: step + (1.0 - step) / 2.0,
+            2: (1.0 - 2.0 * step) / 2.0, -2: step + 0.5}
+    return np.choose(np.asarray(digits) + 2, [loss[-2], loss[-1], loss[0], loss[1], loss[2]])
+
+
+def path_offset(coefficients: Coefficients) -> np.ndarray:
+    """Mean offset (LSB) that the path's own rounding adds to each lane.
+
+    The product cuts lose according to the lane's Booth digits, and the
+    rounding of dr adds a quarter of its LSB on average, which the lane's
+    skew turns into an offset.  Every floor is taken to drop a uniform
+    fraction, and the differentiator's rows lose exactly what its constant
+    restores.
+    """
+    gain_digits = booth_digits(coefficients.gain >> 2)
+    gain_loss = sum(_row_loss(gain_digits[i], 8 - 2 * i) for i in range(BOOTH_DIGITS - 1))
+    skew_digits = -booth_digits(coefficients.skew >> 2)
+    skew_loss = sum(_row_loss(skew_digits[i], 5 - 2 * i) for i in range(3))
+    u_floor = 3.0 / 8.0          # in 1/16 LSB
+    y_floor = 63.0 / 128.0       # in 1/4 LSB
+    dr_rounding = 0.25 * 8.0     # LSB/Ts
+    return ((GAIN_BIAS - gain_loss) * 2.0 ** -6 - u_floor / 16.0
+            + (OUT_BIAS - skew_loss) * 2.0 ** -8 - y_floor / 4.0
+            - coefficients.applied_skew_ts() * dr_rounding)
+
+
 def residual(mismatch: Mismatch, coefficients: Coefficients, freq_fs):
     """Offset (LSB), gain and skew (Ts) left on each lane after correction.
 
-    Gain and skew are those a tone at freq_fs sees, so they include the
-    differentiator's gain at that frequency and the neighbours' own errors.
-    The last axis holds the lanes.
+    The offset includes the path's own rounding.  Gain and skew are those a
+    tone at freq_fs sees, so they include the differentiator's gain at that
+    frequency and the neighbours' own errors.  The last axis holds the lanes.
     """
     offset = (mismatch.offset_lsb * (1.0 + coefficients.applied_gain())
-              - coefficients.offset * OFFSET_LSB)
+              - coefficients.offset * OFFSET_LSB + path_offset(coefficients))
     error = lane_response(mismatch, coefficients, freq_fs) - 1.0
     omega = 2.0 * np.pi * np.asarray(freq_fs, dtype=np.float64)[..., None]
     return offset, error.real, error.imag / omega
@@ -97,6 +148,44 @@ def _neighbour_sum(r: np.ndarray) -> np.ndarray:
     for j, h in enumerate(DIFF_TAPS, start=1):
         total += h * (r[taps + j:taps + j + length] - r[taps - j:taps - j + length])
     return total
+
+
+def booth_digits(values) -> np.ndarray:
+    """Radix-4 Booth digits B_0..B_4 of 10-bit values, digit index first."""
+    field = np.asarray(values, dtype=np.int64) & ((1 << BOOTH_BITS) - 1)
+    padded = field << 1          # bit k of the value is bit k + 1 here
+    digits = [((padded >> (2 * i)) & 1) + ((padded >> (2 * i + 1)) & 1)
+              - 2 * ((padded >> (2 * i + 2)) & 1) for i in range(BOOTH_DIGITS)]
+    return np.stack(digits)
+
+
+def booth_rows(digits: np.ndarray, multiplicand: np.ndarray, cut: int) -> np.ndarray:
+    """Sum of partial-product rows floored at 2^cut.
+
+    Rows with their LSB below the cut are formed as one's complements when
+    the digit is negative and floored, the others are exact.
+    """
+    total = np.zeros(np.broadcast_shapes(digits.shape[1:], multiplicand.shape), dtype=np.int64)
+    for i, digit in enumerate(digits):
+        if 2 * i >= cut:
+            total += (digit * multiplicand) << (2 * i - cut)
+        else:
+            row = digit * multiplicand - (digit < 0)
+            total += (row << (2 * i)) >> cut
+    return total
+
+
+def differentiator_exact(r: np.ndarray) -> np.ndarray:
+    """d over a flat stream of r padded by 8 on each side."""
+    taps = DIFF_TAPS.size
+    length = r.size - 2 * taps
+    d = np.full(length, DIFF_BIAS, dtype=np.int64)
+    for tap, sign, exponent in DIFF_DIGITS:
+        ahead = r[taps + tap:taps + tap + length]
+        behind = r[taps - tap:taps - tap + length]
+        ra, rb = (ahead, behind) if sign > 0 else (behind, ahead)
+        d += ((ra << exponent) >> 7) + (((-rb - 1) << exponent) >> 7)
+    return d
 
 
 def correct_exact(x: np.ndarray, coefficients: Coefficients, valid=None,
@@ -116,20 +205,22 @@ def correct_exact(x: np.ndarray, coefficients: Coefficients, valid=None,
     words = np.concatenate([before, np.where(valid[:, None], x, 0), after])
 
     # Gain, offset and the differentiator input
-    ga = coefficients.gain >> 1
-    o = coefficients.offset
-    u = ((words * (32768 + ga)[None, :]) >> 9) - o[None, :]
-    r = (u >> 9).reshape(-1)
+    gain_digits = booth_digits(coefficients.gain >> 2)[:, None, :]
+    p = booth_rows(gain_digits, words, 8)
+    z = 64 * words + p - coefficients.offset[None, :] + GAIN_BIAS
+    u = z >> 2
+    r = (u >> 7).reshape(-1)
 
     # Differentiator over the flat stream
     taps = DIFF_TAPS.size
-    d = _neighbour_sum(r[LANES - taps:r.size - LANES + taps]).reshape(n_words, LANES)
-    dr = (d + 256) >> 9
+    d = differentiator_exact(r[LANES - taps:r.size - LANES + taps]).reshape(n_words, LANES)
+    dr = d >> 1
 
-    # Skew correction and output rounding
-    ta = coefficients.skew >> 2
-    a = u[1:-1] * 64 - ta[None, :] * dr + 512
-    y = np.clip(a >> 10, OUT_MIN, OUT_MAX)
+    # Skew correction, which subtracts through negated digits, and output rounding
+    skew_digits = -booth_digits(coefficients.skew >> 2)[:, None, :]
+    q = booth_rows(skew_digits, dr, 5)
+    a = 16 * u[1:-1] + q + OUT_BIAS
+    y = np.clip(a >> 6, OUT_MIN, OUT_MAX)
     return np.where(valid[:, None], y, 0)
 
 

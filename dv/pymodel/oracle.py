@@ -18,8 +18,14 @@ import converter as cv  # noqa: E402
 import correction as cr  # noqa: E402
 import spurs as sp  # noqa: E402
 
-IMAGE_LIMIT_DBFS = -72.0
-OFFSET_LIMIT_DBFS = -85.0
+# The path's own share of the spur budget with ideal coefficients, 10 dB
+# under the requirement targets of -72 dBFS for images and -85 dBFS for
+# offset spurs (Pecos-TIADC design description, Error budget)
+IMAGE_TARGET_DBFS = -72.0
+OFFSET_TARGET_DBFS = -85.0
+PATH_MARGIN_DB = 10.0
+IMAGE_LIMIT_DBFS = IMAGE_TARGET_DBFS - PATH_MARGIN_DB
+OFFSET_LIMIT_DBFS = OFFSET_TARGET_DBFS - PATH_MARGIN_DB
 TONE_DBFS = -1.0
 TONE_FREQS = (0.02, 0.05, 0.10, 0.13, 0.25 * 1.006, 0.31, 0.40)
 NOISE_DBFS = -6.0

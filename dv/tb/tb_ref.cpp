@@ -8,11 +8,49 @@ namespace tb {
 
 namespace {
 
-constexpr std::array<int32_t, 8> kTaps = {247, -111, 62, -36, 20, -10, 4, -1};
-
 int64_t shift_floor(int64_t value, int bits) {
   // Arithmetic shift on a signed value rounds towards minus infinity.
   return value >> bits;
+}
+
+// Radix-4 Booth recoding of bits v[2i+1], v[2i], v[2i-1]
+constexpr std::array<int64_t, 8> kBoothTable = {0, 1, 1, 2, -2, -1, -1, 0};
+
+int64_t booth(int64_t value, int digit) {
+  const uint64_t bits = static_cast<uint64_t>(value) << 1;
+  return kBoothTable[(bits >> (2 * digit)) & 7u];
+}
+
+// Partial-product rows of a product with the Booth digits of `coefficient`,
+// negated when `negate` is set. Rows whose LSB lies below `cut` are floored
+// there, a negative one after its one's complement, and the others are exact.
+int64_t booth_product(int64_t coefficient, bool negate, int64_t multiplicand, int cut) {
+  int64_t sum = 0;
+  for (int i = 0; i < 5; ++i) {
+    const int64_t digit = negate ? -booth(coefficient, i) : booth(coefficient, i);
+    if (2 * i >= cut) {
+      sum += digit * multiplicand * (int64_t{1} << (2 * i - cut));
+    } else {
+      const int64_t row = digit * multiplicand - (digit < 0 ? 1 : 0);
+      sum += shift_floor(row * (int64_t{1} << (2 * i)), cut);
+    }
+  }
+  return sum;
+}
+
+// Tap digits: tap j, then the exponents of its positive and negative digits
+struct TapDigits {
+  int tap;
+  std::vector<int> plus;
+  std::vector<int> minus;
+};
+
+const std::vector<TapDigits>& tap_digits() {
+  static const std::vector<TapDigits> digits = {
+      {1, {8, 0}, {}}, {2, {4}, {7, 2}}, {3, {6}, {}}, {4, {}, {5, 2}},
+      {5, {4, 2}, {}}, {6, {}, {3, 1}},  {7, {2}, {}}, {8, {}, {0}},
+  };
+  return digits;
 }
 
 }  // namespace
@@ -70,9 +108,10 @@ LaneStage gain_offset(const Word& x, bool valid, const tic::CoefSet& set) {
   LaneStage stage;
   for (int k = 0; k < tic::kLanes; ++k) {
     const int64_t sample = valid ? x[k] : 0;
-    const int64_t gain = 32768 + shift_floor(set.gain[k], 1);
-    stage.u[k] = static_cast<int32_t>(shift_floor(sample * gain, 9) - set.offset[k]);
-    stage.r[k] = static_cast<int32_t>(shift_floor(stage.u[k], 9));
+    const int64_t gain = shift_floor(set.gain[k], 2);
+    const int64_t z = 64 * sample + booth_product(gain, false, sample, 8) - set.offset[k] + 3;
+    stage.u[k] = static_cast<int32_t>(shift_floor(z, 2));
+    stage.r[k] = static_cast<int32_t>(shift_floor(stage.u[k], 7));
   }
   return stage;
 }
@@ -90,14 +129,26 @@ Word correct(const LaneStage& previous, const LaneStage& current, const LaneStag
   Word y{};
   for (int k = 0; k < tic::kLanes; ++k) {
     const int m = tic::kLanes + k;
-    int64_t d = 0;
-    for (int j = 1; j <= 8; ++j) {
-      d += static_cast<int64_t>(kTaps[j - 1]) * (stream[m + j] - stream[m - j]);
+    int64_t d = 16;
+    for (const TapDigits& tap : tap_digits()) {
+      const int64_t ahead = stream[m + tap.tap];
+      const int64_t behind = stream[m - tap.tap];
+      for (const int e : tap.plus) {
+        const int64_t weight = int64_t{1} << e;
+        d += shift_floor(ahead * weight, 7) + shift_floor((-behind - 1) * weight, 7);
+      }
+      for (const int e : tap.minus) {
+        const int64_t weight = int64_t{1} << e;
+        d += shift_floor(behind * weight, 7) + shift_floor((-ahead - 1) * weight, 7);
+      }
     }
-    const int64_t dr = shift_floor(d + 256, 9);
+    const int64_t dr = shift_floor(d, 1);
+
+    // The skew product subtracts through negated digits
     const int64_t skew = shift_floor(set.skew[k], 2);
-    const int64_t a = static_cast<int64_t>(current.u[k]) * 64 - skew * dr + 512;
-    y[k] = static_cast<int32_t>(std::clamp<int64_t>(shift_floor(a, 10), kOutMin, kOutMax));
+    const int64_t q = booth_product(skew, true, dr, 5);
+    const int64_t a = 16 * static_cast<int64_t>(current.u[k]) + q + 33;
+    y[k] = static_cast<int32_t>(std::clamp<int64_t>(shift_floor(a, 6), kOutMin, kOutMax));
   }
   return y;
 }
