@@ -144,7 +144,7 @@ Number formats
      - -4095..4095
 
 Ts is the converter's sample period, 1/5.76 GHz = 173.6 ps, so one skew LSB is
-about 0.69 fs. The coefficient ranges cover the specified correction range of
+about 0.689 fs. The coefficient ranges cover the specified correction range of
 ±32 LSB offset, ±3% gain and ±1 ps skew with margin at both ends.
 
 Correction path
@@ -242,12 +242,18 @@ the one's complements of the digits at 2^7 and 2^8, and 1 for the half of
 ``dr``. With ``o = g = t = 0`` every digit is zero, so
 ``u = 16x`` and ``y = 4x`` exactly.
 
-The differentiator is antisymmetric, so its phase is exactly 90 degrees. Its
-gain ``|D(w)| / w`` over 0.02 to 0.40 fs stays within ±0.84% of its mean,
-which is 256 K with K = 1.0395. One skew LSB therefore moves a lane's
-corrected sampling instant by K × 2^-18 Ts. The loop learns ``t`` through the
-same path, so K only matters to a host that loads skew values computed from a
-measured delay.
+The taps answer a tone of w radians per sample with
+``D(w) = 2 * sum over j of h_j * sin(j * w)``, which is close to 256 K w, and
+the phase is exactly 90 degrees because the taps are antisymmetric. A lane
+with skew tau (in Ts), loaded into ``t`` with the skew LSB of the table above,
+is left with an error of ``tau * w * (D(w) / (256 w K) - 1)`` relative to the
+tone. K is the minimax value that keeps the largest
+``w * |D(w) / (256 w K) - 1|`` over 0.02 to 0.40 fs as small as it can be.
+That gives K = 1.0411 and keeps the factor within ±0.0161, reached at 0.38 fs
+and 0.40 fs with opposite signs. The gain ``D(w) / (256 w)`` itself lies
+between 0.72% under K (at 0.15 fs) and 0.67% over it (at 0.38 fs). One skew LSB moves a lane's corrected sampling instant
+by K × 2^-18 Ts. The loop learns ``t`` through the same path, so K only
+matters to a host that loads skew values computed from a measured delay.
 
 The lanes apply gain and skew two bits coarser than the bank holds, drop the
 product columns below 2^-6 LSB in the gain product and below 2^-8 LSB in the

@@ -43,11 +43,20 @@ Correction path
    * - ``stream``
      - File-driven run used by the oracle spur tests
    * - oracle (``dv/pymodel/oracle.py``)
-     - Range-edge mismatch from the converter model, coefficients computed
-       from the known mismatch and loaded by the host, spurs measured by FFT
-       for -1 dBFS tones from 0.02 to 0.40 fs and for -6 dBFS noise, checked
-       against -72 dBFS image and -85 dBFS offset spurs and against the
-       first-order theory of the residual mismatch
+     - Range-edge mismatch from the converter model, coefficients computed from
+       the known mismatch with the specified K and loaded by the host, spurs
+       measured by FFT for -1 dBFS tones from 0.02 to 0.40 fs and for -6 dBFS
+       noise. Images must stay under -82 dBFS and offset spurs under -95 dBFS,
+       the path's own share 10 dB under the targets, and every spur must agree
+       with the theory of the residual mismatch. Three further tones put every
+       lane at the range edge with lane mean zero. In the first pattern, skew
+       (±1 ps) and gain (±3%) alternate as +-+- from lane 0, the offset
+       (±32 LSB) follows ++--, and the tone is at 0.38 fs and at 0.40 fs, the
+       two peaks of the differentiator's flatness error. In the second
+       pattern, skew and gain follow ++-- and the offset +-+-, with the tone
+       at 0.40 fs, where the differentiator working on the skewed stream adds
+       a second-order image. A stream without correction must exceed both
+       limits.
 
 Registers, modes and resets
 ---------------------------

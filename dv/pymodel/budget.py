@@ -70,7 +70,29 @@ def tap_gain(freq_fs, taps=TAPS) -> np.ndarray:
     return response / (256.0 * omega)
 
 
-K_DIFF = float(np.mean(tap_gain(band_freqs())))
+def minimax_k(freqs=None) -> float:
+    """K that makes the largest w |G(w) / K - 1| over the band as small as it can be.
+
+    With c = 1 / K the overshoot max w (G c - 1) rises with c and the
+    undershoot max w (1 - G c) falls, since G > 0 over the band, so the
+    optimum is where they meet and a bisection on c finds it.
+    """
+    freqs = band_freqs() if freqs is None else np.asarray(freqs, dtype=np.float64)
+    omega = 2.0 * np.pi * freqs
+    gain = tap_gain(freqs)
+    low, high = 1.0 / np.max(gain), 1.0 / np.min(gain)
+    for _ in range(100):
+        scale = 0.5 * (low + high)
+        over = np.max(omega * (gain * scale - 1.0))
+        under = np.max(omega * (1.0 - gain * scale))
+        if over > under:
+            high = scale
+        else:
+            low = scale
+    return float(2.0 / (low + high))
+
+
+K_DIFF = minimax_k()
 
 
 def field_bits(value, bits: int) -> bool:
@@ -416,6 +438,8 @@ def main() -> int:
     offset_limit = OFFSET_TARGET_DBFS - MARGIN_DB
     noise_limit = QUANT_NOISE_LSB * 10.0 ** (-MARGIN_DB / 20.0)
     checks = budget_ok + [
+        (f"K {K_DIFF:.5f} rounds to the specified {cr.K_SPEC}",
+         round(K_DIFF, 4) == cr.K_SPEC),
         (f"tone images {worst_image:.1f} dBFS <= {image_limit:.0f}", worst_image <= image_limit),
         (f"tone offsets {worst_offset:.1f} dBFS <= {offset_limit:.0f}",
          worst_offset <= offset_limit),

@@ -9,7 +9,8 @@ import numpy as np
 from converter import LANES, Mismatch
 
 DIFF_TAPS = np.array([257, -116, 64, -36, 20, -10, 4, -1], dtype=np.int64)
-K_SPEC = 1.0395
+# Minimax differentiator gain of the interface specification
+K_SPEC = 1.0411
 
 # Taps as signed powers of two: (tap j, sign, exponent)
 DIFF_DIGITS = ((1, 1, 8), (1, 1, 0),

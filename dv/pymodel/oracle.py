@@ -32,6 +32,18 @@ NOISE_DBFS = -6.0
 NOISE_BAND = (0.05, 0.40)
 UNCORRECTED_FREQ = 0.31
 
+# Every lane at the range edge with lane mean zero, in the skew patterns that
+# hit the differentiator hardest. Skew and gain share the first sign pattern
+# and the offset takes the second: (name, tone, skew and gain, offset).
+ALTERNATE = np.tile([1.0, -1.0], cv.LANES // 2)
+PAIRS = np.tile([1.0, 1.0, -1.0, -1.0], cv.LANES // 4)
+EDGE_CASES = (("alternate", 0.38, ALTERNATE, PAIRS),
+              ("pairs", 0.40, PAIRS, ALTERNATE),
+              ("alternate", 0.40, ALTERNATE, PAIRS))
+EDGE_OFFSET_LSB = 32.0
+EDGE_GAIN = 0.03
+EDGE_SKEW_PS = 1.0
+
 # A spur agrees with its prediction when the magnitudes differ by less than
 # 10 % of the prediction plus a -106 dBFS component.  The absolute term covers
 # the internal rounding, which puts signal-correlated error of about -114 dBFS
@@ -54,6 +66,8 @@ class Case:
     kind: str                      # tone, noise or uncorrected
     signal: cv.Signal
     freq_fs: float = 0.0
+    mismatch: cv.Mismatch | None = None   # the seed's range-edge mismatch when None
+    label: str = ""
     checks: list = field(default_factory=list)
     figures: list = field(default_factory=list)
 
@@ -253,6 +267,10 @@ def run_noise(case: Case, device, mismatch: cv.Mismatch, coefficients: cr.Coeffi
                offset_level <= OFFSET_LIMIT_DBFS)
 
 
+def signs(pattern) -> str:
+    return "".join("+" if value > 0 else "-" for value in pattern[:4]) + "..."
+
+
 def build_cases(n_words: int, seed: int) -> list:
     n_samples = cv.LANES * n_words
     rng = np.random.default_rng(seed)
@@ -267,6 +285,15 @@ def build_cases(n_words: int, seed: int) -> list:
     freq = cv.coherent_frequency(UNCORRECTED_FREQ, n_samples)
     cases.append(Case(f"uncorrected_{freq:.5f}", "uncorrected",
                       cv.tone(freq, TONE_DBFS, rng.uniform(0, 2 * np.pi)), freq))
+    for name, nominal, skew_gain, offset in EDGE_CASES:
+        freq = cv.coherent_frequency(nominal, n_samples)
+        check_frequency(freq)
+        mismatch = cv.Mismatch(offset_lsb=EDGE_OFFSET_LSB * offset, gain=EDGE_GAIN * skew_gain,
+                               skew_ts=EDGE_SKEW_PS * cv.PS * skew_gain)
+        label = f"edge skew and gain {signs(skew_gain)}, offset {signs(offset)}"
+        cases.append(Case(f"edge_{name}_{nominal:.2f}", "tone",
+                          cv.tone(freq, TONE_DBFS, rng.uniform(0, 2 * np.pi)), freq,
+                          mismatch, label))
     return cases
 
 
@@ -277,10 +304,23 @@ def describe(case: Case) -> str:
         title = f"tone {case.freq_fs:.5f} fs uncorrected"
     else:
         title = f"tone {case.freq_fs:.5f} fs {TONE_DBFS:.0f} dBFS"
+    if case.label:
+        title += f", {case.label}"
     failed = [label for label, passed in case.checks if not passed]
     verdict = "PASS" if case.passed else "FAIL"
     detail = f" [failed: {', '.join(failed)}]" if failed else ""
     return f"{verdict} {title}: " + "; ".join(case.figures) + detail
+
+
+def read_known(path: Path) -> dict:
+    """Case names of the known-issues list's oracle lines, with their reasons."""
+    known = {}
+    for line in path.read_text().splitlines():
+        entry, _, reason = line.partition("#")
+        words = entry.split()
+        if len(words) == 2 and words[0] == "oracle":
+            known[words[1]] = reason.strip()
+    return known
 
 
 def main() -> int:
@@ -291,6 +331,8 @@ def main() -> int:
                         help="run the bit-exact equations instead of the RTL")
     parser.add_argument("--words", type=int, default=8192)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--known", type=Path,
+                        help="known-issues list; its 'oracle <case>' lines are expected to fail")
     args = parser.parse_args()
 
     if args.words < 64 or args.words & (args.words - 1):
@@ -306,26 +348,44 @@ def main() -> int:
     print(f"device {device_name}, {args.words} words per case, range-edge mismatch seed {args.seed}")
     print("coefficients " + " ".join(str(v) for v in coefficients.as_list()))
 
+    known = read_known(args.known) if args.known else {}
     lines = []
-    passed = failed = 0
+    passed = failed = expected = 0
     for case in build_cases(args.words, args.seed):
         start = time.monotonic()
-        loaded = cr.Coefficients.zero() if case.kind == "uncorrected" else coefficients
+        lanes = mismatch if case.mismatch is None else case.mismatch
+        if case.kind == "uncorrected":
+            loaded = cr.Coefficients.zero()
+        elif case.mismatch is None:
+            loaded = coefficients
+        else:
+            loaded = cr.coefficients_for(case.mismatch)
         try:
             if case.kind == "noise":
-                run_noise(case, device, mismatch, loaded, args.words)
+                run_noise(case, device, lanes, loaded, args.words)
             else:
-                run_tone(case, device, mismatch, loaded, args.words)
+                run_tone(case, device, lanes, loaded, args.words)
             line = describe(case) + f" ({time.monotonic() - start:.1f} s)"
         except CaseError as error:
             case.check("run", False)
             line = f"FAIL {case.name}: {error}"
-        passed += case.passed
-        failed += not case.passed
+        if case.name in known:
+            # A known issue is reported but counted in neither total
+            if case.passed:
+                line = "X" + line + f"  (known issue now passes: {known[case.name]})"
+                passed += 1
+            else:
+                line = "X" + line + f"  (known issue: {known[case.name]})"
+                expected += 1
+        else:
+            passed += case.passed
+            failed += not case.passed
         lines.append(line)
         print(line, flush=True)
 
     (args.work / "results.txt").write_text("\n".join(lines) + "\n")
+    if expected:
+        print(f"XFAIL: {expected} known issue(s) still fail, counted in neither total")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
