@@ -259,8 +259,10 @@ The lanes apply gain and skew two bits coarser than the bank holds, drop the
 product columns below 2^-6 LSB in the gain product and below 2^-8 LSB in the
 skew product, and build the derivative from ``u`` floored to 8 LSB. Each of
 these choices has its share of the error budget in *Pecos-TIADC design
-description*, Error budget. Together they stay 10 dB under the image and
-offset targets for range-edge mismatch.
+description*, Error budget. With range-edge mismatch in random lane patterns
+they stay 10 dB under the image and offset targets. With every lane at the
+edge of its range, the worst skew patterns leave an image of up to -78.7
+dBFS with ideal coefficients, still under the -72 dBFS target.
 
 Invalid words. ``x`` is forced to zero in a word whose ``adc_valid`` is low,
 and the output word is zero with ``out_valid`` low. The neighbours of such a

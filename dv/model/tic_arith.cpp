@@ -149,27 +149,37 @@ uint32_t bank_crc(const CoefSet& set) {
   return crc;
 }
 
-double diff_gain_k() {
-  // Composite Simpson over the band, fine enough for six digits.
+double diff_gain_weighted_error(double k) {
+  // Largest w |G(w) / K - 1| over 0.02 .. 0.40 fs, G(w) = D(w) / (256 w)
   const double pi = std::acos(-1.0);
   const double w_low = 2.0 * pi * 0.02;
   const double w_high = 2.0 * pi * 0.40;
-  const int intervals = 20000;
-  const double step = (w_high - w_low) / intervals;
-
-  auto gain = [](double w) {
+  const int points = 20000;
+  double worst = 0.0;
+  for (int i = 0; i <= points; ++i) {
+    const double w = w_low + (w_high - w_low) * i / points;
     double response = 0.0;
     for (int j = 1; j <= kDiffTaps; ++j) {
-      response += kDiffTap[j - 1] * std::sin(j * w);
+      response += 2.0 * kDiffTap[j - 1] * std::sin(j * w);
     }
-    return std::fabs(2.0 * response) / (w * 256.0);
-  };
-
-  double sum = gain(w_low) + gain(w_high);
-  for (int i = 1; i < intervals; ++i) {
-    sum += gain(w_low + i * step) * ((i % 2) ? 4.0 : 2.0);
+    worst = std::fmax(worst, w * std::fabs(response / (w * 256.0) / k - 1.0));
   }
-  return sum * step / 3.0 / (w_high - w_low);
+  return worst;
+}
+
+double diff_gain_k() {
+  // The weighted error is convex in 1/K, so a ternary search finds the minimax
+  double low = 0.9;
+  double high = 1.2;
+  for (int step = 0; step < 100; ++step) {
+    const double third = (high - low) / 3.0;
+    if (diff_gain_weighted_error(low + third) < diff_gain_weighted_error(high - third)) {
+      high = high - third;
+    } else {
+      low = low + third;
+    }
+  }
+  return 0.5 * (low + high);
 }
 
 }  // namespace tic

@@ -109,6 +109,7 @@ uint32_t bank_crc(const CoefSet& set);
 
 // Mean |D(w)|/(w*256) over 0.02..0.40 fs from the taps
 double diff_gain_k();
+double diff_gain_weighted_error(double k);
 
 }  // namespace tic
 

@@ -376,12 +376,19 @@ void test_diff_gain() {
   closed /= 256 * (w2 - w1);
 
   const double k = tic::diff_gain_k();
-  check(std::fabs(k - closed) < 1e-7, "K against the sine integral");
-  check(std::fabs(k - 1.0395) < 5e-5, "K equals 1.0395");
+  check(std::fabs(k - 1.0411) < 5e-5, "K equals 1.0411");
+  check(std::fabs(closed - 1.0395) < 5e-5, "band mean of the gain is 1.0395");
 
-  // The ripple is given to two places, 0.8335 percent at the top
-  check(highest / k - 1 < 0.00835 && 1 - lowest / k < 0.00835,
-        "gain ripple within 0.83 percent");
+  // Minimax: a step either way in K raises the largest weighted error
+  const double error = tic::diff_gain_weighted_error(k);
+  check(error < 0.01615, "weighted error within 0.0161");
+  check(tic::diff_gain_weighted_error(k * 1.0001) > error &&
+            tic::diff_gain_weighted_error(k * 0.9999) > error,
+        "K is the minimax of the weighted error");
+
+  // Gain from 0.72 percent under K to 0.67 percent over it, two places
+  check(1 - lowest / k < 0.00725 && highest / k - 1 < 0.00675,
+        "gain between -0.72 and +0.67 percent of K");
 }
 
 // Port-level tests
