@@ -86,8 +86,13 @@ registers carry u on to the skew product, so the delay line does double duty.
 The offset enters the gain product as an extra row and u enters the skew
 product as an extra row, so each stage has one carry-save tree and one
 carry-propagate adder. The sign corrections of all rows are folded into one
-constant row. We chose latency 6 over the 8 the requirements allow because
-every extra stage costs 16 lanes of u.
+constant row. Both products take their digits from one Booth recoder,
+``booth_recode`` in ``tic_pkg``. The skew product asks it for the digits of
+``-ta``, which it forms by inverting each group of three bits, so ``-ta``
+itself is never formed (for ta = -512 it would not fit ten bits). A digit counts as negative only when it is non-zero,
+because a floored row of all ones would otherwise add -1. We chose latency 6
+over the 8 the requirements allow because every extra stage costs 16 lanes
+of u.
 
 The statistics tap is formed from the output register with no extra
 register, since the calibration side registers what it captures.
@@ -202,7 +207,12 @@ and a -95 dBFS offset spur is a sine of 0.036 LSB.
 
 Roundings that are not listed under images (the floors, cuts and the output
 rounding) are uncorrelated with the signal to first order and land in the
-image bins only as part of the noise floor, well under -110 dBFS per bin.
+image bins mostly as part of the noise floor. They do leave a small image of
+their own, though. With ideal coefficients for an alternating +-+- pattern of
+±1 ps skew and a -1 dBFS tone at 0.10 fs, the difference between the integer
+equations and the same equations without internal rounding has an image of
+-105.0 dBFS at f + fs/2. The level depends on the exact skew values, but it
+stays far under the -82 dBFS image share.
 
 The differentiator sets the image total. Seven taps can hold the ±1%
 flatness (±0.94% with 13 digits), but their error at 0.40 fs is 0.0236 and
@@ -257,16 +267,51 @@ adders, which synthesis will add.
      - 104
      - 1,643
 
+``make synth`` maps the block onto ASAP7 and counts cells by unit. The
+correction path comes out as below, which is about 2,500 cells per lane with
+the Booth selection and the carry-propagate adders included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells per instance
+     - Cells, 16 lanes
+   * - ``tic_lane``
+     - 775
+     - 12,400
+   * - ``tic_skew_diff``
+     - 862
+     - 13,792
+   * - ``tic_skew_mac``
+     - 776 to 869
+     - 13,767
+   * - ``tic_input``
+     -
+     - 578
+   * - ``tic_datapath``, with the u delay line
+     -
+     - 41,396
+
+The block as it stands (correction path, bank, register block and
+sequencer) comes to 50,660 cells. The worst setup slack at the slow corner
+is 14.5 ps, on the combinational APB read path from ``paddr`` to
+``prdata``. The worst register-to-register slack is 1,436 ps, so every stage
+of the correction path meets 2,778 ps with room to spare. Synthesis maps the
+skew products of lanes 8 and 9 into fewer cells than the other fourteen,
+hence the range in the table.
+
 Coefficient bank and commit
 ---------------------------
 
 A commit pulse in cycle p loads the active offsets and gains at the end of p
 and the active skews at the end of p+3. Stage 1 reads offsets and gains in
-cycle c+1 and stage 4 reads skews in cycle c+4, so the input word c = p is
-the last one corrected with the old set and every lane switches on the same
-word. While the skew copy is pending the bank reports busy, and the sequencer
-keeps the shadow copy unchanged by holding host writes and deferring
-reloads.
+cycle c+1 and stage 4 reads skews in cycle c+4. Input word p therefore
+reads the new offsets and gains in cycle p+1 and the new skews in cycle p+4,
+so it is the first word corrected with the new set, and every lane switches
+on the same word. While the skew copy is pending the bank reports busy, and
+the sequencer keeps the shadow copy unchanged by holding host writes and
+deferring reloads.
 
 In BYPASS the bank forces its outputs to zero: offsets and gains from the
 cycle the mode is in force, skews three cycles later, following the same

@@ -1,11 +1,10 @@
 // Gain and offset stage of one lane
 //
-// We form u = ((x * (32768 + ga)) >>> 9) - o in a single adder tree. The gain
-// ga is radix-4 Booth recoded into six rows of x, the unity gain enters as x
-// shifted by 15 and the offset as -o shifted by 9, so only one carry-propagate
-// adder sits behind the partial products. Every row is kept unsigned by
-// inverting its sign bit, and the sign corrections of all rows are folded into
-// one constant row.
+// We form z = 64x + p - o + 3 in a single adder tree and register u = z >>> 2.
+// The applied gain g >>> 2 is Booth recoded into five rows of x, the unity
+// gain and the offset ride along as two more rows, and the first four rows
+// lose their columns below 2^-6 LSB. Every row is kept unsigned by inverting
+// its sign bit, and the sign corrections are folded into one constant row.
 
 module tic_lane
   import tic_pkg::*;
@@ -19,63 +18,65 @@ module tic_lane
     output logic [UWidth-1:0] u
 );
 
-  // |x * (32768 + ga) - 512 * o| < 2^27, so the sum needs no bit above u
-  localparam int unsigned SumWidth = UWidth + GainProductShift;
-  localparam int unsigned NumDigits = (GainApplyWidth + 1) / 2;
+  // |z| < 2^18 for every x, g and o in range, so the sum never wraps
   localparam int unsigned RowWidth = SampleWidth + 1;
+  localparam int unsigned LastDigit = BoothDigits - 1;
 
-  // Sign corrections: -2^(RowWidth-1) per Booth row, -2^(SampleWidth-1) for
-  // the unity row and 1 - 2^(OffsetWidth-1) for the inverted offset
-  function automatic logic [SumWidth-1:0] sign_constant();
-    logic [SumWidth-1:0] value;
-    value = '0;
-    for (int i = 0; i < NumDigits; i++) begin
-      value = value - (SumWidth'(1) << (RowWidth - 1 + 2 * i));
+  // Columns a row keeps: rows 0 to 3 start at 2^8 of the full product
+  function automatic int unsigned row_cut(int unsigned digit);
+    return digit == LastDigit ? 0 : GainRowCut - 2 * digit;
+  endfunction
+
+  // Sign corrections of the rows, of the unity row and of the inverted
+  // offset, with its +1, and the bias
+  function automatic logic [ZWidth-1:0] sign_constant();
+    logic [ZWidth-1:0] value;
+    value = ZWidth'(GainBias);
+    for (int i = 0; i < BoothDigits; i++) begin
+      value = value - (ZWidth'(1) << (RowWidth - 1 - row_cut(i)));
     end
-    value = value - (SumWidth'(1) << (SampleWidth - 1 + GainUnityShift));
-    value = value + (SumWidth'(1) << GainProductShift);
-    value = value - (SumWidth'(1) << (OffsetWidth - 1 + GainProductShift));
+    value = value - (ZWidth'(1) << (SampleWidth - 1 + GainUnityShift));
+    value = value + 1'b1 - (ZWidth'(1) << (OffsetWidth - 1));
     return value;
   endfunction
 
-  localparam logic [SumWidth-1:0] SignConstant = sign_constant();
+  localparam logic [ZWidth-1:0] SignConstant = sign_constant();
 
-  logic [GainApplyWidth+1:0] multiplier;
+  booth_digits_t digits;
   logic [RowWidth-1:0] multiplicand;
-  logic [SumWidth-1:0] sum;
+  logic [ZWidth-1:0] sum;
+  logic unused_gain;
 
-  // ga = g >>> 1, sign extended by one bit and with a zero below the LSB
-  assign multiplier   = {gain[GainWidth-1], gain[GainWidth-1:1], 1'b0};
+  assign digits = booth_recode(gain[GainWidth-1:CoefDropBits], 1'b0);
   assign multiplicand = {x[SampleWidth-1], x};
+
+  // The bank holds the gain two bits finer than the lanes apply it
+  assign unused_gain = ^gain[CoefDropBits-1:0];
 
   always_comb begin
     sum = SignConstant;
 
-    // Booth rows
-    for (int i = 0; i < NumDigits; i++) begin
-      logic negative;
-      logic one;
-      logic two;
+    // Booth rows. A negative row is the one's complement of its multiple, and
+    // only the last row, kept whole, gets the +1 that completes the negation.
+    for (int i = 0; i < BoothDigits; i++) begin
       logic [RowWidth-1:0] partial;
+      logic [RowWidth-1:0] flipped;
 
-      negative = multiplier[2*i+2];
-      one = multiplier[2*i+1] ^ multiplier[2*i];
-      two = (multiplier[2*i+2] && !multiplier[2*i+1] && !multiplier[2*i])
-          || (!multiplier[2*i+2] && multiplier[2*i+1] && multiplier[2*i]);
-      partial = ({RowWidth{one}} & multiplicand)
-          | ({RowWidth{two}} & {multiplicand[RowWidth-2:0], 1'b0});
-      partial = partial ^ {RowWidth{negative}};
-      sum = sum + (SumWidth'({~partial[RowWidth-1], partial[RowWidth-2:0]}) << (2 * i))
-          + (SumWidth'(negative) << (2 * i));
+      partial = ({RowWidth{digits[i].one}} & multiplicand)
+          | ({RowWidth{digits[i].two}} & {multiplicand[RowWidth-2:0], 1'b0});
+      partial = partial ^ {RowWidth{digits[i].negative}};
+      flipped = {~partial[RowWidth-1], partial[RowWidth-2:0]};
+      sum = sum + ZWidth'(flipped >> row_cut(i));
     end
+    sum = sum + ZWidth'(digits[LastDigit].negative);
 
     // Unity gain and offset
-    sum = sum + (SumWidth'({~x[SampleWidth-1], x[SampleWidth-2:0]}) << GainUnityShift);
-    sum = sum + (SumWidth'({offset[OffsetWidth-1], ~offset[OffsetWidth-2:0]}) << GainProductShift);
+    sum = sum + (ZWidth'({~x[SampleWidth-1], x[SampleWidth-2:0]}) << GainUnityShift);
+    sum = sum + ZWidth'({offset[OffsetWidth-1], ~offset[OffsetWidth-2:0]});
   end
 
   always_ff @(posedge clk) begin
-    u <= sum[SumWidth-1:GainProductShift];
+    u <= sum[ZWidth-1:UShift];
   end
 
 endmodule

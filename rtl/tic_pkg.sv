@@ -19,28 +19,50 @@ package tic_pkg;
   localparam int unsigned CoefWidth = 13;  // widest field, used on shared buses
   localparam int unsigned NumCoefs = 3 * NumLanes;
 
-  // Coefficients as applied by the lanes
-  localparam int unsigned GainApplyWidth = GainWidth - 1;  // g >>> 1, LSB 2^-15
-  localparam int unsigned SkewApplyWidth = SkewWidth - 2;  // t >>> 2, LSB 2^-16 Ts
-  localparam int unsigned GainUnityShift = 15;
+  // Coefficients as applied by the lanes, two bits coarser than the bank
+  localparam int unsigned CoefDropBits = 2;
+  localparam int unsigned GainApplyWidth = GainWidth - CoefDropBits;  // LSB 2^-14
+  localparam int unsigned SkewApplyWidth = SkewWidth - CoefDropBits;  // LSB 2^-16 Ts
 
-  // Correction pipeline
-  localparam int unsigned UFracBits = 6;  // u carries 2^-6 input LSB
-  localparam int unsigned UWidth = 19;
-  localparam int unsigned GainProductShift = GainUnityShift - UFracBits;  // 9
-  localparam int unsigned DiffInShift = 9;  // u to 8 input LSB, floor
-  localparam int unsigned DiffInWidth = 10;
+  // Radix-4 Booth recoding of an applied coefficient
+  localparam int unsigned BoothWidth = 10;
+  localparam int unsigned BoothDigits = BoothWidth / 2;
+
+  typedef struct packed {
+    logic negative;  // never set for a zero digit
+    logic one;
+    logic two;
+  } booth_digit_t;
+
+  typedef booth_digit_t [BoothDigits-1:0] booth_digits_t;
+
+  // Gain and offset stage: z = 64x + p - o + 3, u = z >>> 2
+  localparam int unsigned GainUnityShift = 6;  // x to the 2^-6 LSB of z
+  localparam int unsigned GainRowCut = 8;  // product columns below 2^-6 LSB
+  localparam int unsigned GainBias = 3;
+  localparam int unsigned ZWidth = 19;
+  localparam int unsigned UShift = 2;
+  localparam int unsigned UWidth = ZWidth - UShift;  // LSB 1/16 input LSB
+
+  // Differentiator
   localparam int unsigned DiffTaps = 8;
-  localparam int unsigned DiffSumWidth = 20;
-  localparam int unsigned DerivShift = 9;
-  localparam int unsigned DerivWidth = 11;
-  localparam int unsigned SkewProductWidth = SkewApplyWidth + DerivWidth;
-  localparam int unsigned SkewAlignShift = 6;  // u to the product's 2^-12 LSB
-  localparam int unsigned OutRoundShift = 10;  // 2^-12 to 2^-2
-  localparam int unsigned AccWidth = UWidth + SkewAlignShift + 1;
+  localparam int unsigned DiffInShift = 7;  // u to 8 input LSB, floor
+  localparam int unsigned DiffInWidth = UWidth - DiffInShift;
+  localparam int unsigned DiffRowCut = 7;  // rows floored at 4 LSB/Ts
+  localparam int unsigned DiffBias = 16;
+  localparam int unsigned DiffSumWidth = 13;
+  localparam int unsigned DerivShift = 1;
+  localparam int unsigned DerivWidth = DiffSumWidth - DerivShift;  // LSB 8 LSB/Ts
+
+  // Skew product and output rounding: a = 16u + q + 33, y = sat(a >>> 6)
+  localparam int unsigned SkewAlignShift = 4;  // u to the 2^-8 LSB of a
+  localparam int unsigned SkewRowCut = 5;  // product columns below 2^-8 LSB
+  localparam int unsigned OutBias = 33;
+  localparam int unsigned AccWidth = 21;
+  localparam int unsigned OutRoundShift = 6;  // 2^-8 to 2^-2
 
   // Differentiator taps h1..h8, antisymmetric about the centre sample
-  localparam int signed DiffTap[DiffTaps] = '{247, -111, 62, -36, 20, -10, 4, -1};
+  localparam int signed DiffTap[DiffTaps] = '{257, -116, 64, -36, 20, -10, 4, -1};
 
   // Stage numbers, counting the input register as stage 0
   localparam int unsigned StageGain = 1;
@@ -278,5 +300,23 @@ package tic_pkg;
     logic starved_event;
     logic update_done_event;
   } cal_status_t;
+
+  // Booth digits of value, or of -value when negate is set. Inverting the
+  // three bits of a group negates its digit, so the top digit needs no
+  // special case where -value would not fit.
+  function automatic booth_digits_t booth_recode(logic [BoothWidth-1:0] value, logic negate);
+    logic [BoothWidth:0] extended;
+    logic [2:0] group;
+    booth_digits_t digits;
+
+    extended = {value, 1'b0};
+    for (int i = 0; i < BoothDigits; i++) begin
+      group = extended[2*i+:3] ^ {3{negate}};
+      digits[i].negative = group[2] && !(group[1] && group[0]);
+      digits[i].one = group[1] ^ group[0];
+      digits[i].two = (group[2] && !group[1] && !group[0]) || (!group[2] && group[1] && group[0]);
+    end
+    return digits;
+  endfunction
 
 endpackage

@@ -1,11 +1,11 @@
 // Differentiator of one lane
 //
-// We weight r[m+j] - r[m-j] by the taps written as canonical signed digits.
-// Every digit adds one sample and subtracts the other as two rows, and a
-// single adder tree takes all rows, their sign corrections and the rounding
-// half. Forming the eight differences first would halve the rows, but its
-// eight carry-propagate subtractors cost more area and delay than the rows
-// they save.
+// We weight r[m+j] - r[m-j] by the taps written as fourteen signed powers of
+// two. Every digit adds one sample and the one's complement of the other as
+// two rows, each floored at 4 LSB/Ts, and a single adder tree takes all rows,
+// their sign corrections and the bias. Forming the eight differences first
+// would halve the rows, but the rows are floored one by one, so the sum would
+// no longer be the specified one.
 
 module tic_skew_diff
   import tic_pkg::*;
@@ -19,12 +19,13 @@ module tic_skew_diff
     output logic [DerivWidth-1:0] deriv
 );
 
-  localparam int unsigned NumDigits = 16;
+  localparam int unsigned NumDigits = 14;
 
-  // Taps as signed powers of two, heaviest digit first
-  localparam int unsigned DigitTap[NumDigits] = '{0, 1, 2, 3, 1, 4, 0, 5, 3, 4, 6, 2, 5, 0, 1, 7};
-  localparam int unsigned DigitShift[NumDigits] = '{8, 7, 6, 5, 4, 4, 3, 3, 2, 2, 2, 1, 1, 0, 0, 0};
-  localparam bit DigitMinus[NumDigits] = '{0, 1, 0, 1, 0, 0, 1, 1, 1, 0, 0, 1, 1, 1, 0, 1};
+  // Taps as signed powers of two, heaviest digit first. A digit of weight
+  // 2^e keeps its rows whole from e = 7 up and drops 7 - e columns below.
+  localparam int unsigned DigitTap[NumDigits] = '{0, 1, 2, 3, 1, 4, 5, 1, 3, 4, 6, 5, 0, 7};
+  localparam int unsigned DigitShift[NumDigits] = '{8, 7, 6, 5, 4, 4, 3, 2, 2, 2, 2, 1, 0, 0};
+  localparam bit DigitMinus[NumDigits] = '{0, 1, 0, 1, 0, 0, 1, 1, 1, 0, 0, 1, 0, 1};
 
   function automatic int signed tap_value(int unsigned tap);
     int signed value;
@@ -37,14 +38,17 @@ module tic_skew_diff
     return value;
   endfunction
 
-  // Sign corrections of the rows, the +1 of every subtracted row and the
-  // rounding half
+  // Column of the sign bit of a row of weight 2^shift in the sum
+  function automatic int unsigned sign_column(int unsigned shift);
+    return DiffInWidth - 1 + shift - DiffRowCut;
+  endfunction
+
+  // Sign corrections of the two rows of every digit, and the bias
   function automatic logic [DiffSumWidth-1:0] sign_constant();
     logic [DiffSumWidth-1:0] value;
-    value = DiffSumWidth'(1) << (DerivShift - 1);
+    value = DiffSumWidth'(DiffBias);
     for (int i = 0; i < NumDigits; i++) begin
-      value = value + (DiffSumWidth'(1) << DigitShift[i]);
-      value = value - (DiffSumWidth'(2) << (DiffInWidth - 1 + DigitShift[i]));
+      value = value - (DiffSumWidth'(2) << sign_column(DigitShift[i]));
     end
     return value;
   endfunction
@@ -57,27 +61,40 @@ module tic_skew_diff
     end
   end
 
-  // The taps add up to 491 in magnitude, so |d| < 2^19 for any r and the sum
-  // never wraps
+  // |u| < 35,000 keeps |r| under 280, and the digits add up to 540, so
+  // |d| < 2^12 and the sum never wraps
   logic [DiffSumWidth-1:0] sum;
+
+  // Floor of a row of weight 2^shift at 2^DiffRowCut, sign bit inverted
+  function automatic logic [DiffSumWidth-1:0] row(logic [DiffInWidth-1:0] value,
+                                                  int unsigned shift);
+    logic [DiffSumWidth-1:0] placed;
+    logic [ DiffInWidth-1:0] flipped;
+
+    flipped = {~value[DiffInWidth-1], value[DiffInWidth-2:0]};
+    if (shift >= DiffRowCut) begin
+      placed = DiffSumWidth'(flipped) << (shift - DiffRowCut);
+    end else begin
+      placed = DiffSumWidth'(flipped >> (DiffRowCut - shift));
+    end
+    return placed;
+  endfunction
 
   // Weighted sum
   always_comb begin
     sum = SignConstant;
     for (int i = 0; i < NumDigits; i++) begin
       logic [DiffInWidth-1:0] added;
-      logic [DiffInWidth-1:0] subtracted;
+      logic [DiffInWidth-1:0] complemented;
 
       if (DigitMinus[i]) begin
         added = r_early[DigitTap[i]];
-        subtracted = ~r_late[DigitTap[i]];
+        complemented = ~r_late[DigitTap[i]];
       end else begin
         added = r_late[DigitTap[i]];
-        subtracted = ~r_early[DigitTap[i]];
+        complemented = ~r_early[DigitTap[i]];
       end
-      sum = sum + (DiffSumWidth'({~added[DiffInWidth-1], added[DiffInWidth-2:0]}) << DigitShift[i])
-          + (DiffSumWidth'({~subtracted[DiffInWidth-1], subtracted[DiffInWidth-2:0]})
-          << DigitShift[i]);
+      sum = sum + row(added, DigitShift[i]) + row(complemented, DigitShift[i]);
     end
   end
 

@@ -1,10 +1,11 @@
 // Skew product and output stage of one lane
 //
-// The first stage forms a = u * 64 + 512 - ta * dr in one adder tree: ta is
-// radix-4 Booth recoded with every digit negated, which gives the rows of
-// -ta * dr directly, and u and the rounding constant ride along as extra rows.
-// Only the bits above the rounding shift are registered. The second stage
-// saturates to the output width and zeroes words that are not kept.
+// The first stage forms a = 16u + q + 33 in one adder tree: ta = t >>> 2 is
+// Booth recoded with every digit negated, which gives the rows of q directly,
+// and u rides along as an extra row. The first three rows lose their columns
+// below 2^-8 LSB, and only the bits above the rounding shift are registered.
+// The second stage saturates to the output width and zeroes words that are
+// not kept.
 
 module tic_skew_mac
   import tic_pkg::*;
@@ -19,74 +20,78 @@ module tic_skew_mac
     output logic [OutWidth-1:0] y
 );
 
-  // |a| < 2^24 for every u, ta and dr in range, so the sum needs no bit above
-  // u * 64 and the held value is one bit wider than the output
-  localparam int unsigned SumWidth = UWidth + SkewAlignShift;
-  localparam int unsigned HeldWidth = SumWidth - OutRoundShift;
-  localparam int unsigned SkewDropBits = SkewWidth - SkewApplyWidth;
-  localparam int unsigned NumDigits = (SkewApplyWidth + 1) / 2;
-  localparam int unsigned MultiplierWidth = 2 * NumDigits + 1;
+  // |a| < 2^20 for every u, ta and dr in range, so the sum needs no bit above
+  // 16u and the held value is one bit wider than the output
+  localparam int unsigned HeldWidth = AccWidth - OutRoundShift;
   localparam int unsigned RowWidth = DerivWidth + 1;
+  localparam int unsigned FirstWholeDigit = (SkewRowCut + 1) / 2;
   localparam int signed OutMax = 2 ** (OutWidth - 1) - 1;
 
-  // Sign corrections: -2^(RowWidth-1) per Booth row and -2^(UWidth-1) for the
-  // u row, plus the rounding half
-  function automatic logic [SumWidth-1:0] sign_constant();
-    logic [SumWidth-1:0] value;
-    value = SumWidth'(1) << (OutRoundShift - 1);
-    for (int i = 0; i < NumDigits; i++) begin
-      value = value - (SumWidth'(1) << (RowWidth - 1 + 2 * i));
+  // Rows 0 to 2 are floored at 2^5 of the full product, and rows 3 and 4 are
+  // kept whole, one and three columns up
+  function automatic int unsigned row_cut(int unsigned digit);
+    return digit < FirstWholeDigit ? SkewRowCut - 2 * digit : 0;
+  endfunction
+
+  function automatic int unsigned row_left(int unsigned digit);
+    return digit < FirstWholeDigit ? 0 : 2 * digit - SkewRowCut;
+  endfunction
+
+  function automatic int unsigned sign_column(int unsigned digit);
+    return RowWidth - 1 + row_left(digit) - row_cut(digit);
+  endfunction
+
+  // Sign corrections of the Booth rows and of the u row, and the bias
+  function automatic logic [AccWidth-1:0] sign_constant();
+    logic [AccWidth-1:0] value;
+    value = AccWidth'(OutBias);
+    for (int i = 0; i < BoothDigits; i++) begin
+      value = value - (AccWidth'(1) << sign_column(i));
     end
-    value = value - (SumWidth'(1) << (UWidth - 1 + SkewAlignShift));
+    value = value - (AccWidth'(1) << (UWidth - 1 + SkewAlignShift));
     return value;
   endfunction
 
-  localparam logic [SumWidth-1:0] SignConstant = sign_constant();
+  localparam logic [AccWidth-1:0] SignConstant = sign_constant();
 
-  logic signed [MultiplierWidth-2:0] skew_applied;
-  logic [MultiplierWidth-1:0] multiplier;
+  booth_digits_t digits;
   logic [RowWidth-1:0] multiplicand;
-  logic [SumWidth-1:0] sum;
+  logic [AccWidth-1:0] sum;
   logic [HeldWidth-1:0] held;
   logic overflow;
   logic unused_skew;
 
-  // ta = t >>> 2 on whole Booth digits, with a zero below the LSB
-  assign skew_applied = $signed(skew[SkewWidth-1:SkewDropBits]);
-  assign multiplier   = {skew_applied, 1'b0};
+  assign digits = booth_recode(skew[SkewWidth-1:CoefDropBits], 1'b1);
   assign multiplicand = {deriv[DerivWidth-1], deriv};
 
   // The bank holds the skew two bits finer than the lanes apply it
-  assign unused_skew  = ^skew[SkewDropBits-1:0];
+  assign unused_skew = ^skew[CoefDropBits-1:0];
 
   always_comb begin
     sum = SignConstant;
 
-    // Booth rows of -ta * dr. The digit's sign bit is inverted, which negates
-    // the zero digits to the same zero.
-    for (int i = 0; i < NumDigits; i++) begin
-      logic negative;
-      logic one;
-      logic two;
+    // Booth rows of q. A negative row is the one's complement of its
+    // multiple, and the rows kept whole get the +1 that completes it.
+    for (int i = 0; i < BoothDigits; i++) begin
       logic [RowWidth-1:0] partial;
+      logic [RowWidth-1:0] flipped;
 
-      negative = !multiplier[2*i+2];
-      one = multiplier[2*i+1] ^ multiplier[2*i];
-      two = (multiplier[2*i+2] && !multiplier[2*i+1] && !multiplier[2*i])
-          || (!multiplier[2*i+2] && multiplier[2*i+1] && multiplier[2*i]);
-      partial = ({RowWidth{one}} & multiplicand)
-          | ({RowWidth{two}} & {multiplicand[RowWidth-2:0], 1'b0});
-      partial = partial ^ {RowWidth{negative}};
-      sum = sum + (SumWidth'({~partial[RowWidth-1], partial[RowWidth-2:0]}) << (2 * i))
-          + (SumWidth'(negative) << (2 * i));
+      partial = ({RowWidth{digits[i].one}} & multiplicand)
+          | ({RowWidth{digits[i].two}} & {multiplicand[RowWidth-2:0], 1'b0});
+      partial = partial ^ {RowWidth{digits[i].negative}};
+      flipped = {~partial[RowWidth-1], partial[RowWidth-2:0]};
+      sum = sum + (AccWidth'(flipped >> row_cut(i)) << row_left(i));
+      if (i >= FirstWholeDigit) begin
+        sum = sum + (AccWidth'(digits[i].negative) << row_left(i));
+      end
     end
 
     // Gain-corrected sample
-    sum = sum + (SumWidth'({~u[UWidth-1], u[UWidth-2:0]}) << SkewAlignShift);
+    sum = sum + (AccWidth'({~u[UWidth-1], u[UWidth-2:0]}) << SkewAlignShift);
   end
 
   always_ff @(posedge clk) begin
-    held <= sum[SumWidth-1:OutRoundShift];
+    held <= sum[AccWidth-1:OutRoundShift];
   end
 
   // Saturation

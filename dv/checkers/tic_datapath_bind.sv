@@ -4,6 +4,7 @@ bind tic_datapath tic_datapath_checker u_datapath_checker (
     .clk(clk),
     .rst_n(rst_n),
     .adc_valid(adc_valid),
+    .adc_data(adc_data),
     .out_valid(out_valid),
     .out_data(out_data),
     .tap_valid(tap.valid),

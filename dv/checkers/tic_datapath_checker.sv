@@ -6,6 +6,7 @@ module tic_datapath_checker
     input logic clk,
     input logic rst_n,
     input logic adc_valid,
+    input logic [NumLanes*SampleWidth-1:0] adc_data,
     input logic out_valid,
     input logic [NumLanes*OutWidth-1:0] out_data,
     input logic tap_valid,
@@ -93,6 +94,30 @@ module tic_datapath_checker
   tap_clip_valid :
   assert property (disable iff (!rst_n) reset_seen && tap_clip |-> tap_valid)
   else $error("tap clip flag on an invalid word");
+
+  // Zero coefficients give exactly 4x, whatever the neighbouring words hold,
+  // because a zero skew takes nothing from the derivative
+  logic [NumLanes-1:0][OutWidth-1:0] quadrupled;
+  logic front_zero;
+  logic skew_zero;
+  logic identity;
+
+  always_comb begin
+    for (int k = 0; k < NumLanes; k++) begin
+      quadrupled[k] = {adc_data[k*SampleWidth+:SampleWidth], 2'b00};
+    end
+  end
+
+  assign front_zero = $past(coef_offset == '0 && coef_gain == '0, Latency - StageGain);
+  assign skew_zero  = $past(coef_skew == '0, Latency - StageSkewProduct);
+  assign identity   = out_valid && front_zero && skew_zero;
+
+  zero_coefficients_give_4x :
+  assert property (disable iff (!rst_n) identity |-> out_data == $past(quadrupled, Latency))
+  else $error("zero coefficients do not give exactly 4x");
+
+  zero_coefficients_seen :
+  cover property (disable iff (!rst_n) identity && out_data != '0);
 
   // Every lane applies the bus value of the current cycle, so all sixteen
   // lanes move to a new set on the same word
