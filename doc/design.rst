@@ -78,16 +78,19 @@ cycle c+6.
      - Input word, forced to zero when invalid or in reset
    * - 1
      - c+1
-     - ``u = ((x * (32768 + ga)) >>> 9) - o`` in one Booth tree per lane
+     - ``u = (64x + p - o + 3) >>> 2`` in one Booth tree per lane, the
+       gain rows cut at 2^-6 LSB
    * - 2
      - c+2
      - Wait for the next word's u
    * - 3
      - c+3
-     - Differentiator over u of words c-1, c and c+1, rounded to ``dr``
+     - Differentiator over ``r`` of words c-1, c and c+1, rows cut at
+       4 LSB/Ts, rounded to ``dr``
    * - 4
      - c+4
-     - ``a = u*64 - ta*dr + 512`` in one Booth tree per lane, upper bits kept
+     - ``a = 16u + q + 33`` in one Booth tree per lane, the skew rows cut at
+       2^-8 LSB, upper bits kept
    * - 5
      - c+5
      - Saturation, zeroing of invalid words, output register
@@ -101,22 +104,232 @@ registers carry u on to the skew product, so the delay line does double duty.
 The offset enters the gain product as an extra row and u enters the skew
 product as an extra row, so each stage has one carry-save tree and one
 carry-propagate adder. The sign corrections of all rows are folded into one
-constant row. We chose latency 6 over the 8 the requirements allow because
-every extra stage costs 16 lanes of u.
+constant row. Both products take their digits from one Booth recoder,
+``booth_recode`` in ``tic_pkg``. The skew product asks it for the digits of
+``-ta``, which it forms by inverting each group of three bits, so ``-ta``
+itself is never formed (for ta = -512 it would not fit ten bits). A digit counts as negative only when it is non-zero,
+because a floored row of all ones would otherwise add -1. We chose latency 6
+over the 8 the requirements allow because every extra stage costs 16 lanes
+of u.
 
 The statistics tap is formed from the output register with no extra
 register, since the calibration side registers what it captures.
+
+Error budget
+------------
+
+The formats of the correction path come from an error budget. The path's own
+contribution must stay at least 10 dB under each requirement target, so image
+spurs at or below -82 dBFS and offset spurs at or below -95 dBFS, for -1 dBFS
+tones from 0.02 to 0.40 fs and for -6 dBFS noise over 0.05 to 0.40 fs. We
+start from range-edge mismatch (±32 LSB, ±3% and ±1 ps, two lanes at the
+extremes, lane mean zero) with ideal coefficients, that is, the mismatch
+inverted and rounded to the bank's own grids. The targets cover spurs only,
+so we add a noise figure of our own: in the lane with 1 ps of skew, the
+rounding noise of the path, output rounding included, stays 10 dB under the
+converter's quantization noise of 0.289 LSB rms, at or below 0.091 LSB rms.
+
+Every share comes from first-order theory. A residual lane error
+``e[l] = g[l] + j w t[l]`` puts ``|E[k]| / 16`` of the tone at
+``f + k fs/16``, with E the DFT of e over the sixteen lanes, and a residual
+lane offset ``o[l]`` puts a sine of amplitude up to ``2 |O[k]| / 16`` at
+``k fs/16``. Two factors turn a per-lane error into a spur:
+
+* errors spread independently and uniformly over a step q, as a coefficient
+  grid leaves them, give ``max |E[k]| / 16`` under 0.229 q in 99.9% of draws;
+* the range-edge pattern gives ``max |T[k]| / 16`` under 0.499 times its
+  extreme value in 99.9% of draws.
+
+Image and offset shares are added as amplitudes, which covers their worst
+alignment, and noise shares in power. A -82 dBFS image is 8.9e-5 of the tone,
+and a -95 dBFS offset spur is a sine of 0.036 LSB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 18 38
+
+   * - Rounding point
+     - Format
+     - Share
+     - Derivation
+   * - Applied gain grid
+     - ``g >>> 2``, 2^-14
+     - image -98.1 dBFS
+     - 0.229 × 2^-14 = 1.4e-5
+   * - Applied skew grid
+     - ``t >>> 2``, 2^-16 Ts
+     - image -102.1 dBFS
+     - 0.229 × 2^-16 × 2π × 0.40 = 8.8e-6
+   * - Differentiator flatness
+     - 8 taps, 14 digits
+     - image -85.9 dBFS
+     - 0.499 × 0.00576 Ts × 0.0199 = 5.7e-5, where 0.0199 is the largest
+       ``w |D(w) / (256 w K) - 1|``, reached at 0.40 fs
+   * - Image total
+     -
+     - -82.9 dBFS
+     - 8.0e-5
+   * - Offset grid
+     - ``o``, 2^-6 LSB
+     - offset -109.1 dBFS
+     - 2 × 0.229 × 2^-6 = 0.0072 LSB
+   * - Gain product cut
+     - columns below 2^-6 LSB
+     - offset -106.4 dBFS
+     - A row with a non-zero digit loses ``(2^k - 1) / 2^(k+1)`` of the kept
+       LSB on average and a zero row nothing, so the loss follows the lane's
+       digits: 2 × 0.313 × 2^-6 = 0.0098 LSB
+   * - Skew product cut
+     - columns below 2^-8 LSB
+     - offset -119.9 dBFS
+     - As above, 2 × 0.265 × 2^-8 = 0.0021 LSB
+   * - Derivative rounding
+     - ``dr = d >>> 1``, 8 LSB/Ts
+     - offset -105.0 dBFS
+     - ``d`` comes in whole halves of the ``dr`` LSB, so rounding half up
+       adds 2 LSB/Ts to every derivative, which the skew turns into a lane
+       offset: 2 × 0.499 × 0.00576 × 2 = 0.0115 LSB
+   * - Offset total
+     -
+     - -96.5 dBFS
+     - 0.0305 LSB
+   * - Floor of ``u``
+     - 1/16 LSB
+     - 0.018 LSB rms
+     - 2^-4 / √12
+   * - Floor of ``r``
+     - 8 LSB
+     - 0.021 LSB rms
+     - 8 / √12 × 1.615 × 0.00576, where 1.615 is
+       ``sqrt(2 sum h_j^2) / 256``
+   * - Differentiator row cut
+     - 4 LSB/Ts
+     - 0.033 LSB rms
+     - Twelve digits lose two fractions each: √(24 / 12) × 4 × 0.00576
+   * - Rounding of ``dr``
+     - 8 LSB/Ts
+     - 0.013 LSB rms
+     - 8 / √12 × 0.00576
+   * - Product cuts
+     -
+     - 0.008 LSB rms
+     - Gain rows √(3 / 12) × 2^-6, skew rows √(2 / 12) × 2^-8
+   * - Output rounding
+     - 1/4 LSB
+     - 0.072 LSB rms
+     - 2^-2 / √12
+   * - Noise total
+     -
+     - 0.085 LSB rms
+     - 10.6 dB under 0.289 LSB
+
+Roundings that are not listed under images (the floors, cuts and the output
+rounding) are uncorrelated with the signal to first order and land in the
+image bins mostly as part of the noise floor. They do leave a small image of
+their own, though. With ideal coefficients for an alternating +-+- pattern of
+±1 ps skew and a -1 dBFS tone at 0.10 fs, the difference between the integer
+equations and the same equations without internal rounding has an image of
+-105.0 dBFS at f + fs/2. The level depends on the exact skew values, but it
+stays far under the -82 dBFS image share.
+
+The differentiator sets the image total. Seven taps can hold the ±1%
+flatness (±0.94% with 13 digits), but their error at 0.40 fs is 0.0236 and
+the image total would reach -81.8 dBFS. The eight taps 257, -116, 64, -36,
+20, -10, 4, -1 need 14 digits, hold ±0.84% and keep their error at the band
+edge, where w weights it most, to 0.0199.
+
+The gain is applied on 10 bits and the skew on 10 bits because both need five
+Booth digits from 9 bits up, so the tenth bit costs no row. An 8-bit gain
+(four digits) would put the gain grid at -86.1 dBFS and break the image total.
+The offset is applied at the bank's 2^-6 LSB, since its row costs only 13
+bits and a coarser grid would take most of the offset budget. The
+differentiator works on ``u`` floored to 8 LSB because only its rows above
+the cut grow with the width of ``r``. Floored to 16 LSB it would save four
+partial-product bits and take the noise total to 0.093 LSB rms.
+
+``dv/pymodel/budget.py`` evaluates the equations of the interface
+specification in integer arithmetic. Over 32 range-edge seeds of 8,192 words
+the worst tone image is -86.4 dBFS (0.40 fs), the worst tone offset spur
+-101.2 dBFS, and the noise case reaches -97.3 dBFS image and -102.2 dBFS
+offset by residual fit. The worst lane carries 0.090 LSB rms of rounding
+noise against the budget's 0.085, so the noise figure has little margin left.
+Zero coefficients give exactly ``4x``, and every intermediate value stays
+within its width for full-scale input alternating along the stream with
+coefficients at their range ends.
+
+Area. The count below takes 4.5 cells per partial-product bit and one cell
+per flop, and it leaves out Booth selection and the fast carry-propagate
+adders, which synthesis will add.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Per lane
+     - Partial-product bits
+     - Flops
+     - Cells
+   * - Gain and offset, stage 1
+     - 79
+     - 29 (``x``, ``u``)
+     - 385
+   * - Differentiator, stages 2 and 3
+     - 180
+     - 46 (two ``u``, ``dr``)
+     - 856
+   * - Skew product and output, stages 4 and 5
+     - 83
+     - 29
+     - 403
+   * - Total
+     - 342
+     - 104
+     - 1,643
+
+``make synth`` maps the block onto ASAP7 and counts cells by unit. The
+correction path comes out as below, which is about 2,500 cells per lane with
+the Booth selection and the carry-propagate adders included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells per instance
+     - Cells, 16 lanes
+   * - ``tic_lane``
+     - 775
+     - 12,400
+   * - ``tic_skew_diff``
+     - 862
+     - 13,792
+   * - ``tic_skew_mac``
+     - 776 to 869
+     - 13,767
+   * - ``tic_input``
+     -
+     - 578
+   * - ``tic_datapath``, with the u delay line
+     -
+     - 41,396
+
+The block as it stands (correction path, bank, register block and
+sequencer) comes to 50,660 cells. The worst setup slack at the slow corner
+is 14.5 ps, on the combinational APB read path from ``paddr`` to
+``prdata``. The worst register-to-register slack is 1,436 ps, so every stage
+of the correction path meets 2,778 ps with room to spare. Synthesis maps the
+skew products of lanes 8 and 9 into fewer cells than the other fourteen,
+hence the range in the table.
 
 Coefficient bank and commit
 ---------------------------
 
 A commit pulse in cycle p loads the active offsets and gains at the end of p
 and the active skews at the end of p+3. Stage 1 reads offsets and gains in
-cycle c+1 and stage 4 reads skews in cycle c+4, so the input word c = p is
-the last one corrected with the old set and every lane switches on the same
-word. While the skew copy is pending the bank reports busy, and the sequencer
-keeps the shadow copy unchanged by holding host writes and deferring
-reloads.
+cycle c+1 and stage 4 reads skews in cycle c+4. Input word p therefore
+reads the new offsets and gains in cycle p+1 and the new skews in cycle p+4,
+so it is the first word corrected with the new set, and every lane switches
+on the same word. While the skew copy is pending the bank reports busy, and
+the sequencer keeps the shadow copy unchanged by holding host writes and
+deferring reloads.
 
 In BYPASS the bank forces its outputs to zero: offsets and gains from the
 cycle the mode is in force, skews three cycles later, following the same
