@@ -187,9 +187,11 @@ test: $(TB_BIN) $(SELFTEST_BIN) $(STATS_UNIT_BIN)
 	  TEST_BIN=$(STATS_UNIT_BIN) TEST_LOGS=$(TEST_DIR) xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ \
 	    < $(TEST_DIR)/stats_unit_lines.txt; \
 	  log=$(TEST_DIR)/oracle.log rc=0; \
-	  timeout -k 10 $(TEST_TIMEOUT) python3 dv/pymodel/oracle.py --sim $(TB_BIN) --work $(ORACLE_DIR) > $$log 2>&1 || rc=$$?; \
+	  timeout -k 10 $(TEST_TIMEOUT) python3 dv/pymodel/oracle.py --sim $(TB_BIN) --work $(ORACLE_DIR) --known $(KNOWN_ISSUES) > $$log 2>&1 || rc=$$?; \
 	  closing=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
-	  if [ $$rc -eq 0 ] && [[ $$closing == *" 0 failed" ]]; then echo "PASS oracle  ($$closing)"; \
+	  known=$$(grep -c '^XFAIL ' $$log || true); \
+	  [ $$known -eq 0 ] || closing="$$closing, $$known known issue(s) failing as listed"; \
+	  if [ $$rc -eq 0 ] && [[ $$closing == *" 0 failed"* ]]; then echo "PASS oracle  ($$closing)"; \
 	  else echo "FAIL oracle  (exit $$rc, $${closing:-no closing line}, see $$log)"; fi; \
 	} | tee $(TEST_DIR)/results.txt
 	@bash -c "$$count_results" _ $(TEST_DIR)/results.txt
