@@ -162,13 +162,14 @@ and a -95 dBFS offset spur is a sine of 0.036 LSB.
      - 0.229 × 2^-16 × 2π × 0.40 = 8.8e-6
    * - Differentiator flatness
      - 8 taps, 14 digits
-     - image -85.9 dBFS
-     - 0.499 × 0.00576 Ts × 0.0199 = 5.7e-5, where 0.0199 is the largest
-       ``w |D(w) / (256 w K) - 1|``, reached at 0.40 fs
+     - image -87.7 dBFS
+     - 0.499 × 0.00576 Ts × 0.0161 = 4.6e-5, where 0.0161 is the largest
+       ``w |D(w) / (256 w K) - 1|`` with the minimax K, reached at 0.38 and
+       0.40 fs
    * - Image total
      -
-     - -82.9 dBFS
-     - 8.0e-5
+     - -84.2 dBFS
+     - 6.9e-5
    * - Offset grid
      - ``o``, 2^-6 LSB
      - offset -109.1 dBFS
@@ -235,8 +236,17 @@ stays far under the -82 dBFS image share.
 The differentiator sets the image total. Seven taps can hold the ±1%
 flatness (±0.94% with 13 digits), but their error at 0.40 fs is 0.0236 and
 the image total would reach -81.8 dBFS. The eight taps 257, -116, 64, -36,
-20, -10, 4, -1 need 14 digits, hold ±0.84% and keep their error at the band
-edge, where w weights it most, to 0.0199.
+20, -10, 4, -1 need 14 digits and keep their weighted error, with K chosen
+by minimax, to 0.0161 at the band edge, where w weights it most.
+
+The budget takes random lane patterns. With every lane at the edge of its
+range, some skew patterns do worse. An alternating ±1 ps pattern puts the
+whole flatness error on one image, -81.4 dBFS at 0.40 fs, and a ++-- pattern
+at 0.40 fs reaches -78.7 dBFS through a second-order term that no choice of
+K removes: the differentiator works on the skewed stream, so the correction
+itself carries a small skew error. These are the worst legal cases, still
+6.7 dB under the -72 dBFS target, and the oracle runs them as listed known
+issues against the path's -82 dBFS share.
 
 The gain is applied on 10 bits and the skew on 10 bits because both need five
 Booth digits from 9 bits up, so the tenth bit costs no row. An 8-bit gain
