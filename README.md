@@ -4,9 +4,10 @@ Pecos-TIADC is a background mismatch calibrator for a 16-way time-interleaved
 12-bit ADC at 5.76 GS/s. Sixteen samples arrive on every 360 MHz clock, and
 the block corrects each lane's offset, gain and sampling skew in a six-stage
 full-rate pipeline before handing on sixteen 14-bit samples. A host loads and
-commits coefficients over APB4. The statistics engine and the projected-LMS
-loop that will learn the coefficients from live traffic are specified and
-studied but not yet built.
+commits coefficients over APB4. In TRACK mode a sparse statistics engine
+gathers lane powers and neighbour products from randomly spaced capture
+windows, together with full-rate lane sums, and the loop engine learns the
+coefficients from them.
 
 ```
                  +-------------------------- tic_datapath --------------------------+
@@ -17,29 +18,41 @@ studied but not yet built.
                  +----------^---------------------------^-----------------+---------+
                             | offset, gain              | skew            | statistics tap
                        +----+---------------------------+----+            v
-                       |           tic_coef_bank             |      (calibration side,
-                       |  shadow copy -> commit -> active    |       not built yet)
-                       +-----------------^-------------------+
-                                         |
- paddr, psel ...  +-----------+    +-----+-----+
- prdata, pready <-| tic_regs  |<-->|  tic_seq  |  modes, commit window, reloads,
- irq            <-|           |    | + tic_crc |  soft reset, snapshot, restore
-                  +-----------+    +-----------+
+                       |           tic_coef_bank             |   +------------------+
+                       |  shadow copy -> commit -> active    |   | tic_qualifier    |<-- rx_window
+                       +-----------------^-------------------+   | tic_capture      |<-- agc_step
+                                         |                       | tic_lane_sums    |
+ paddr, psel ...  +-----------+    +-----+-----+                 | tic_stats        |
+ prdata, pready <-| tic_regs  |<-->|  tic_seq  |<--------------->|  + tic_ram_sp    |
+ irq            <-|           |<---| + tic_crc |   accumulation  +------------------+
+                  +-----+-----+    +-----------+   start, commit          |
+                        ^                                                 |
+                        +------------------ statistics window ------------+
 ```
 
 ## Features
 
 - Offset, gain and skew correction of sixteen lanes every clock with no stall,
   at a fixed latency of 6 clocks in every mode.
+- Gain and skew applied through one shared radix-4 Booth recoder with
+  truncated product columns, from an error budget that keeps the path's own
+  spurs 10 dB under the targets for range-edge mismatch.
 - Multiplier-free antisymmetric differentiator run polyphase across the lanes
-  and the word boundary, flat within ±0.73% from 0.02 to 0.40 fs.
-- Shadow and active coefficient banks. A commit switches all sixteen lanes on
-  the same output word, and the delayed skew copy is protected by holding
-  conflicting host writes.
+  and the word boundary, with K chosen by minimax over 0.02 to 0.40 fs.
+- Shadow and active coefficient banks behind clock gates. A commit switches
+  all sixteen lanes on the same output word, and the delayed skew copy is
+  protected by holding conflicting host writes.
 - Modes FREEZE, TRACK, BYPASS and FOREGROUND, changed at safe points, with
   shadow reloads that keep uncommitted values out of later commits.
-- APB4 register block with the complete register map, PSTRB partial writes,
-  PSLVERR on every disallowed access, a write-one-to-clear interrupt.
+- APB4 register block with the complete register map, registered read data,
+  PSTRB partial writes, PSLVERR on every disallowed access and a
+  write-one-to-clear interrupt.
+- Calibration statistics: an LFSR capture schedule of 17-sample windows 32 to
+  63 clocks apart, word and window qualification with receive and AGC
+  hold-offs and guard words, saturation at a programmed level, one shared
+  13 x 13 multiplier with read-modify-write into a one-port lane RAM, full-rate
+  lane sums, a clip count and the concentration detector's block sums, all
+  readable through a statistics window.
 - Coefficient snapshot with a CRC-32 and restore that commits only on a
   matching CRC.
 - Soft reset of the calibration state that leaves coefficients,
@@ -53,7 +66,8 @@ studied but not yet built.
 | `sw/` | `tic_regs.h`, the register header for software |
 | `doc/` | Interface specification, calibration algorithm, design description, test plan, design review |
 | `dv/model/` | C++ reference model |
-| `dv/tb/` | Verilator C++ harness and top-level tests; `dv/tests/testlist.txt` |
+| `dv/tb/` | Verilator C++ harness and top-level tests; `dv/tests/testlist.txt` and the known-issues list `dv/tests/known_issues.txt` |
+| `dv/unit/` | Unit testbench of the statistics engine |
 | `dv/checkers/` | Bound assertion checkers |
 | `dv/pymodel/` | Double-precision converter model, spur measurement, oracle spur tests |
 | `dv/study/` | Double-precision calibration loop study |
@@ -76,8 +90,9 @@ which is what `.ci/run` runs after installing what it needs.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the synthesis and simulation builds |
-| `make test` | Model self-test, every line of `dv/tests/testlist.txt`, oracle spur tests |
-| `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
+| `make test` | Model self-test, every line of `dv/tests/testlist.txt`, the statistics engine's unit tests, oracle spur tests |
+| `make unit` | The statistics engine's unit testbench alone |
+| `make elab` | Yosys elaboration: no latch other than the clock gates' own, no loop, undriven or multiply driven net |
 | `make mutants` | The planted-fault table against its tests |
 | `make synth` | ASAP7 synthesis of `tic_top` (or `TOP=<unit>`), cells by unit, slack at the slow corner |
 | `make study` | Calibration algorithm study (outside CI) |
