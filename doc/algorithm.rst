@@ -208,12 +208,14 @@ well over what it needs, so the commit cycle never depends on the data.
 
 If STATUS.SNAP_LOCK reads 1 in cycle n_last + 1024, the commit waits. It
 takes effect in the first later cycle in which STATUS.SNAP_LOCK reads 0, and
-that cycle is a for the timing above. The loops show REASON 9 while the
-commit waits.
+that cycle is a for the timing above. The lock already counts in the cycle
+after a SNAPSHOT write completes, although SNAP_LOCK reads 1 only from the
+cycle after that. The loops show REASON 9 while the commit waits.
 
 STATUS.UPDATE_BUSY is high from cycle n_last + 48 up to and including cycle
 a+4, and the mode in force does not change in that time. UPDATE_COUNT
-increments and IRQ_STATUS.UPDATE_DONE is set when the commit takes effect.
+increments, the HEALTH fields and GEAR take the results of the update, and
+IRQ_STATUS.UPDATE_DONE is set at the end of cycle a.
 WINDOW_COUNT shows the windows of the accumulation in progress and holds N
 while the update is busy. A soft reset during the update discards it.
 
@@ -463,11 +465,13 @@ current gear. Its shift is
 
    SHIFT = min(SHIFT_START + k, SHIFT_FINAL)
 
-After every update in which the loop learned, u increments. When u reaches
-GEAR_UPDATES and ``SHIFT_START + k < SHIFT_FINAL``, k increments and u
-returns to zero. A frozen update changes neither count, so a loop that was
-held by a freeze does not arrive in a slow gear with a large error.
-GEAR_UPDATES = 0 starts the loop in its final gear.
+After every update in which the loop learned, u increments, saturating at
+255. When u reaches GEAR_UPDATES (u >= GEAR_UPDATES) and
+``SHIFT_START + k < SHIFT_FINAL``, k increments and u returns to zero. A
+frozen update changes neither count, so a loop that was held by a freeze does
+not arrive in a slow gear with a large error. GEAR_UPDATES = 0 starts the
+loop in its final gear: SHIFT is SHIFT_FINAL, and a learned update sets k to
+``max(0, SHIFT_FINAL - SHIFT_START)`` and u to zero.
 
 k and u are cleared by ``rst_n`` and by a soft reset. After a successful
 RESTORE each loop's k is set to ``max(0, SHIFT_FINAL - SHIFT_START)`` and u to
@@ -504,7 +508,8 @@ The monitors of a loop change only in updates in which the loop learned.
      - Set at every update: LEARNED = 1 and REASON = 0 when the loop
        learned, otherwise LEARNED = 0 and the first reason of the update
        tests. REASON 9 while the commit waits for the snapshot lock, and
-       REASON 2 from the cycle the mode in force leaves TRACK.
+       LEARNED = 0 with REASON 2 from the cycle the mode in force leaves
+       TRACK.
 
 The run counters saturate at 255. IRQ_STATUS.CONVERGED and DIVERGED are set
 on a rising edge of the flag. All monitor state is cleared by ``rst_n`` and by

@@ -51,6 +51,17 @@ Units
    * - ``tic_ram_sp``
      - One-port RAM wrapper: a behavioural array in simulation, two
        ``fakeram_32x46`` macros in synthesis
+   * - ``tic_loop``
+     - Loop engine: update program, update tests, commit request, health,
+       gear and update count
+   * - ``tic_loop_calc``
+     - Loop engine datapath: accumulator, limb multiplies on the shared
+       multiplier, barrel shift and normalisation
+   * - ``tic_loop_step``
+     - Loop engine step pipeline: dither LFSR, shift, clamp, leakage and
+       range
+   * - ``tic_loop_status``
+     - Loop health, gear counts and UPDATE_COUNT
 
 Units talk through SystemVerilog interfaces: ``tic_apb_if`` (top to register
 block), ``tic_host_if`` (register block to sequencer), ``tic_bank_if``
@@ -58,8 +69,9 @@ block), ``tic_host_if`` (register block to sequencer), ``tic_bank_if``
 ``tic_tap_if`` (correction path to the calibration side), ``tic_stat_rd_if``
 (register block to statistics engine), ``tic_cal_ctrl_if`` (sequencer to the
 calibration side), ``tic_word_if`` (qualifier to capture and lane sums),
-``tic_window_if`` (capture to statistics engine) and ``tic_stat_loop_if``
-(statistics engine to the loop engine).
+``tic_window_if`` (capture to statistics engine), ``tic_stat_loop_if``
+(statistics engine to the loop engine) and ``tic_loop_if`` (loop engine to
+sequencer).
 
 Correction pipeline
 -------------------
@@ -136,10 +148,10 @@ Calibration side
 ----------------
 
 The calibration side watches the statistics tap in TRACK and gathers the
-statistics of one accumulation. The loop engine, which will read them and
-commit new coefficients, is not built yet. Its port on the statistics engine
-is tied off in ``tic_top``, so an accumulation that has ended holds its
-statistics until the next one starts.
+statistics of one accumulation. The loop engine then reads them, writes a new
+shadow set and commits it, and the commit starts the next accumulation. The
+converged, diverged and starvation monitors are not built yet, so their
+health fields and interrupt bits read zero.
 
 The sequencer tells the calibration side three things through
 ``tic_cal_ctrl_if``: whether TRACK is in force, the soft reset pulse, and
@@ -284,3 +296,121 @@ elaboration check it is a behavioural array. Synthesis defines
 words of 92 bits, 16 used), which ``make lint`` also checks against the
 platform's model of the macro. Note that the platform model ORs the write
 data into the stored word, so it does not serve for simulation.
+
+Loop engine
+~~~~~~~~~~~
+
+The loop engine runs one update as a fixed program. ``done`` rises in cycle
+n_last + 42, and the engine starts six cycles later, in n_last + 48, when it
+samples the configuration and raises UPDATE_BUSY and the sequencer's mode
+hold. The commit request goes up in update cycle 976, which is n_last + 1024,
+and the sequencer takes it in that cycle unless the snapshot lock is held or
+being taken. The health fields, GEAR and UPDATE_COUNT load at the end of the
+commit cycle a, and the busy state lasts to a+4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Step
+     - Cycles
+     - Work
+   * - Sums
+     - 33
+     - SP in ACC and SR in Y over one lane RAM pass, then SM from the lane
+       sums
+   * - Mantissas
+     - 6
+     - lead(SP), E, mP and mR
+   * - Tests
+     - 236
+     - low power, near fs/2, near DC, concentration, then the offset and
+       spread tests at about 6 cycles per lane
+   * - Offset and gain loops
+     - 70 each
+     - error, step pipeline into the shadow, then the zero-sum pass
+   * - Skew loop
+     - 383
+     - mP (mP - mR) and pm in 75 cycles, then 19 cycles per lane and the
+       zero-sum pass
+   * - Commit
+     - to 976
+     - wait for the commit cycle
+
+With every loop learning and nothing else on the bank's read port the program
+needs 800 of its 976 cycles. The CRC walk of a SNAPSHOT has priority on that
+port and stalls the engine for up to 48 cycles, so the margin covers three
+walks in one update. The commit is only ever late when the host keeps the
+port busier than that, and the bound checker reports it.
+
+Datapath. ``tic_loop_calc`` has one 78-bit accumulator with a single adder
+in front of it. Each cycle it loads, adds or subtracts one operand (scaled by
+1, 2, 16 or 32), shifts right by an amount up to 77, or adds a product. Y (53
+bits) and TMP (50 bits) hold wide operands and test limits, and SP, SR, SM,
+mP and mR sit in registers of their own. A multiply takes a small operand of
+up to 27 bits in two 13-bit limbs and a wide one of up to 53 bits in up to
+four, issues one 14 x 14 product per cycle to the shared multiplier and adds
+each product at its limb offset two cycles later. The top limb of each
+operand is signed and one bit wider, which is why the multiplier's operands
+are 14 bits. All adds wrap at 78 bits, so partial sums of a multiply may
+overflow as long as the result fits. The widest add is 78 bits, which a
+prefix adder resolves in less depth than two 32-bit adds in series.
+
+Tests without left shifts. Each test is brought to one add and a sign or
+magnitude check. ``x << k < SP`` is tested as ``x + ((-SP) >>> k) < 0``, the
+spread and offset tests use a magnitude step that adds the limit or its
+complement depending on the sign of ACC, and the concentration test forms
+``Y - 4 V`` with ``-V = -(BQ >> 10) + (BS >>> 10)^2`` on the multiplier.
+
+Skew loop. Storing sixteen prefix sums of up to 74 bits would cost more than
+the rest of the engine, so we never store them. p[l] is linear in mP and mR:
+
+.. code-block:: text
+
+   p[l] = 2 mP Rc[l] - mR Pc[l]
+   Rc[l] = R[0] + ... + R[l-1]
+   Pc[l] = (P[0] + P[1]) + ... + (P[l-1] + P[l])
+
+so the sum of the p[l] is ``2 mP (sum of Rc) - mR (sum of Pc)``. Two lane RAM
+passes form the two sums of prefix sums with Y as the running sum and ACC as
+the sum of its values, and two multiplies give pm. From e[0] = pm, each lane
+then normalises e[l] into the step pipeline and updates ACC in place with
+``e[l+1] = e[l] - 2 mP R[l] + mR (P[l] + P[l+1])``. The second multiply starts
+on the last limb of the first, and R of the next lane is loaded into TMP while
+it runs.
+
+Normalisation. The error of a lane is ACC shifted right by the loop's amount
+(lead(C) - 1, lead(SP) - 15 or lead(mP (mP - mR)) + E - 20) and saturated to
+24 bits in the same cycle. A negative amount of -k uses the same shifter by
+23 - k: the value fits exactly when nothing is left above that bit, and the
+low 24 bits are then shifted left by k.
+
+Steps and the shadow bank. ``tic_loop_step`` takes a lane's error and its
+active coefficient, read through the bank's read port in the launch cycle.
+The dither LFSR takes its sixteen steps in that cycle, and three register
+stages later v[l] is written to the shadow copy while the vector sum T and
+the largest step accumulate. The shadow bank serves as the store for v[l], so
+the zero-sum pass reads each shadow value back, subtracts ``m + (l < rest)``,
+clamps and writes it again. A frozen loop's pass copies the active value
+instead. Host writes to the shadow are refused in TRACK, so the loop has the
+write port to itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - ``tic_loop_if`` signal
+     - Meaning
+   * - ``commit_req``, ``commit_take``
+     - Commit request from update cycle 976, taken in cycle a
+   * - ``mode_hold``, ``update_busy``
+     - From n_last + 48 to a+4
+   * - ``rd_req``, ``rd_active``, ``rd_kind``, ``rd_lane``, ``rd_grant``,
+       ``rd_data``
+     - Bank read, granted when no CRC walk needs the port, data in the same
+       cycle
+   * - ``wr_en``, ``wr_kind``, ``wr_lane``, ``wr_data``
+     - Shadow write
+   * - ``restore_commit``
+     - Decision cycle of a matching RESTORE, which sets each gear to its final
+       value

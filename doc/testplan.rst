@@ -157,6 +157,62 @@ lane RAM port is free) and the data whenever the model has it settled.
        cycles after the last word. A full accumulation follows that
        continues the LFSR sequence.
 
+Loop update
+-----------
+
+These tests load a range-edge lane pattern with lane mean zero into the
+active bank in FOREGROUND (one lane pair at ±32 LSB, ±3 % and ±1 ps) and
+then run in TRACK on a -1 dBFS tone at 0.13 fs with W = 12, so the loops have
+the loaded mismatch to remove. The model computes every update bit-exactly
+and the harness compares the outputs, the commit window, STATUS and every
+register read in every cycle. Between the last window and the commit the
+loop engine may read the bank and write the shadow values in any order, so
+SHADOW reads there are not compared, coefficient transfers may be held, and
+HEALTH_* and GEAR are not compared until the commit, except that REASON must
+read 9 while the commit waits. After every
+update the test reads UPDATE_COUNT, GEAR, STATUS, the three HEALTH registers
+and both banks, and checks without the model that every learned vector sums
+to zero unless CLAMPED is set, that no lane moved by more than twice
+LAST_STEP plus one, that a frozen loop's values are unchanged, that UPDATES
+counts the learned updates and that GEAR follows the reset schedule. The
+converged and diverged monitors and the starvation counter are not in the
+model yet, so the tests set CONV_CFG, DIV_CFG and STARVE_LIMIT so that none
+of them can fire.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it shows
+   * - ``loop_track``
+     - Six (or four) updates with every loop learning, the first steps at
+       STEP_MAX and the first gear change after four updates, with random
+       SHADOW, HEALTH and GEAR reads during each update (their PREADY and
+       PSLVERR compared)
+   * - ``loop_disable``
+     - One loop disabled in LOOP_ENABLE over three updates: REASON 1, its
+       coefficients equal to the loaded set bit-exactly, the others learning
+   * - ``loop_snapshot``
+     - SNAPSHOT taken before n_last + 1024 and held past it: REASON 9, no
+       commit, UPDATE_BUSY high, then RELEASE in cycle r and the commit in
+       r+2 (UPDATE_COUNT checked on both sides of it), the next
+       accumulation starting in the commit cycle and one more update
+   * - ``loop_soft_reset``
+     - Soft reset at a random point of an update after a first one: no
+       commit, both banks equal to the active set before the update,
+       UPDATE_COUNT, GEAR and HEALTH cleared, a new accumulation from the
+       reset and an update after it
+   * - ``loop_mode_pending``
+     - MODE_REQ to FREEZE, BYPASS or FOREGROUND written during the update or
+       in the commit window (held to a+5): the mode in force stays TRACK
+       with MODE_PENDING up to the end of max(done + 1, a + 5), the commit is
+       made and the loops then show REASON 2
+   * - ``loop_clip``
+     - A tone driven into the clip codes for one or two accumulations: all
+       loops frozen with REASON 4, coefficients and gears held, the update
+       still counted, then a clean accumulation in which all loops learn
+
 Unit testbenches
 ----------------
 

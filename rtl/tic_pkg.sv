@@ -103,6 +103,117 @@ package tic_pkg;
   localparam int unsigned ProductWidth = 2 * MulWidth;
   localparam int unsigned WindowProducts = 2 * NumLanes;
 
+  // Loop engine. The accumulator holds the skew loop's prefix sums (below
+  // 2^76), Y and TMP hold the wide multiplier operands and test limits.
+  localparam int unsigned LoopAccWidth = 78;
+  localparam int unsigned LoopYWidth = 53;
+  localparam int unsigned LoopTmpWidth = 50;
+  localparam int unsigned LoopShiftWidth = 7;
+  localparam int unsigned LimbWidth = MulWidth - 1;
+  localparam int unsigned PowerTotalWidth = PowerSumWidth + LaneIdxWidth;  // SP
+  localparam int unsigned PairTotalWidth = PairSumWidth + LaneIdxWidth;  // SR
+  localparam int unsigned LaneTotalWidth = LaneSumWidth + LaneIdxWidth;  // SM
+  localparam int unsigned MantPWidth = 25;  // mP, unsigned
+  localparam int unsigned MantRWidth = 27;  // mR, signed
+  localparam int unsigned MantTopBit = MantPWidth - 1;
+  localparam int unsigned LoopErrorWidth = 24;  // n' = sat(n, -2^23, 2^23 - 1)
+  localparam int unsigned StepWidth = 18;  // step after leakage
+  localparam int unsigned VectorSumWidth = OffsetWidth + LaneIdxWidth + 1;  // T
+  localparam int unsigned DitherWidth = 16;
+  localparam logic [DitherWidth-1:0] DitherSeed = 16'hACE1;
+  localparam int unsigned GearWidth = 5;
+  localparam int unsigned GearCountWidth = 8;
+  localparam int unsigned OffsetTestLimit = 2560;  // 40 LSB in 2^-6 LSB
+  localparam int unsigned ConcAverageBlocks = 1 << ConcBlocksLog;
+  localparam int unsigned ConcMomentShift = 10;
+
+  // Loop engine accumulator operations
+  typedef enum logic [2:0] {
+    AccHold,
+    AccLoad,       // ACC = src
+    AccAdd,        // ACC = ACC + src
+    AccShift,      // ACC = ACC >>> shift_amount
+    AccMagnitude   // ACC = ACC + src or ACC + ~src, hit when |ACC| > src
+  } loop_acc_op_e;
+
+  typedef enum logic [3:0] {
+    SrcZero,
+    SrcTmp,
+    SrcY,
+    SrcAcc,
+    SrcPowerTotal,
+    SrcPairTotal,
+    SrcLaneTotal,
+    SrcRamPower,
+    SrcRamPair,
+    SrcLaneSum,
+    SrcConcSum,
+    SrcConcSquare,
+    SrcMantP,
+    SrcMantR,
+    SrcFloor
+  } loop_src_e;
+
+  typedef enum logic [1:0] {
+    Scale1,
+    Scale2,
+    Scale16,
+    Scale32
+  } loop_scale_e;
+
+  typedef enum logic [2:0] {
+    YHold,
+    YClear,
+    YLoadAcc,
+    YLoadPower,
+    YLoadPair,
+    YAddPower,
+    YAddPair,
+    YLoadCoef
+  } loop_y_op_e;
+
+  typedef enum logic [1:0] {
+    TmpHold,
+    TmpLoadAcc,
+    TmpLoadPair
+  } loop_tmp_op_e;
+
+  // Small operand of a multiply: its limbs go to the first multiplier port
+  typedef enum logic [2:0] {
+    XMantP,
+    XMantPTwice,
+    XMantR,
+    XCount,
+    XYLow
+  } loop_x_e;
+
+  // Wide operand of a multiply
+  typedef enum logic [1:0] {
+    WideY,
+    WideTmp,
+    WideLimit
+  } loop_wide_e;
+
+  typedef struct packed {
+    loop_acc_op_e acc_op;
+    loop_src_e src;
+    loop_scale_e scale;
+    logic negate;
+    loop_y_op_e y_op;
+    loop_tmp_op_e tmp_op;
+    logic load_power_total;
+    logic load_pair_total;
+    logic load_lane_total;
+    logic load_mant_p;
+    logic load_mant_r;
+    logic mac_start;
+    loop_x_e mac_x;
+    logic mac_x_two;  // two limbs of the small operand, else one
+    loop_wide_e mac_wide;
+    logic [1:0] mac_wide_limbs;  // limbs of the wide operand minus one
+    logic mac_subtract;
+  } loop_calc_op_t;
+
   // One lane RAM word
   typedef struct packed {
     logic [PairSumWidth-1:0]  pair;   // R[l], signed

@@ -9,6 +9,7 @@ rtl/tic_cal_ctrl_if.sv
 rtl/tic_word_if.sv
 rtl/tic_window_if.sv
 rtl/tic_stat_loop_if.sv
+rtl/tic_loop_if.sv
 rtl/tic_input.sv
 rtl/tic_lane.sv
 rtl/tic_skew_diff.sv
@@ -23,4 +24,8 @@ rtl/tic_qualifier.sv
 rtl/tic_capture.sv
 rtl/tic_lane_sums.sv
 rtl/tic_stats.sv
+rtl/tic_loop_calc.sv
+rtl/tic_loop_step.sv
+rtl/tic_loop_status.sv
+rtl/tic_loop.sv
 rtl/tic_top.sv

@@ -14,7 +14,8 @@ module tic_seq
     input logic rst_n,
     tic_host_if.seq host,
     tic_bank_if.ctrl bank,
-    tic_cal_ctrl_if.seq cal_ctrl
+    tic_cal_ctrl_if.seq cal_ctrl,
+    tic_loop_if.seq loop
 );
 
   typedef enum logic [2:0] {
@@ -82,18 +83,17 @@ module tic_seq
   logic [LaneIdxWidth-1:0] loop_wr_lane;
   logic [CoefWidth-1:0] loop_wr_data;
 
-  // No calibration loop is connected in tic_top, so its requests are idle
-  assign loop_commit_req = 1'b0;
-  assign loop_mode_hold = 1'b0;
-  assign loop_update_busy = 1'b0;
-  assign loop_rd_req = 1'b0;
-  assign loop_rd_active = 1'b0;
-  assign loop_rd_kind = CoefOffset;
-  assign loop_rd_lane = '0;
-  assign loop_wr_en = 1'b0;
-  assign loop_wr_kind = CoefOffset;
-  assign loop_wr_lane = '0;
-  assign loop_wr_data = '0;
+  assign loop_commit_req = loop.commit_req;
+  assign loop_mode_hold = loop.mode_hold;
+  assign loop_update_busy = loop.update_busy;
+  assign loop_rd_req = loop.rd_req;
+  assign loop_rd_active = loop.rd_active;
+  assign loop_rd_kind = loop.rd_kind;
+  assign loop_rd_lane = loop.rd_lane;
+  assign loop_wr_en = loop.wr_en;
+  assign loop_wr_kind = loop.wr_kind;
+  assign loop_wr_lane = loop.wr_lane;
+  assign loop_wr_data = loop.wr_data;
 
   // Command pulses
   assign cmd_commit = host.cmd[CmdCommit];
@@ -260,7 +260,10 @@ module tic_seq
   assign cal_ctrl.acc_start = track_next &&
       (mode != ModeTrack || cmd_soft_reset || loop_commit_take);
 
-  logic unused_loop;
-  assign unused_loop = loop_commit_fire;
+  // Loop side
+  assign loop.commit_take = loop_commit_take;
+  assign loop.rd_grant = loop_rd_grant;
+  assign loop.rd_data = bank.rd_data;
+  assign loop.restore_commit = restore_check && restore_match;
 
 endmodule

@@ -3,8 +3,8 @@
 // Sixteen lanes of 12-bit samples enter every clock and leave corrected by
 // offset, gain and skew after a fixed latency. The register block and the
 // mode sequencer own the coefficient bank. The calibration side gathers its
-// statistics from the tap, and the loop engine that will learn from them
-// joins here as it is built.
+// statistics from the tap, and the loop engine learns from them and commits
+// new coefficients through the sequencer.
 
 module tic_top
   import tic_pkg::*;
@@ -48,6 +48,7 @@ module tic_top
   tic_word_if word ();
   tic_window_if window ();
   tic_stat_loop_if stat_loop ();
+  tic_loop_if loop_seq ();
 
   cal_cfg_t cal_cfg;
   cal_status_t cal_status;
@@ -59,6 +60,10 @@ module tic_top
   logic [ConcSumWidth-1:0] conc_sum;
   logic [ConcSquareWidth-1:0] conc_square;
   logic [WindowCountWidth-1:0] window_count;
+  health_t [NumLoops-1:0] loop_health;
+  logic [31:0] update_count;
+  logic [NumLoops-1:0][GearWidth-1:0] gear;
+  logic update_done_event;
 
   // APB pins
   assign apb.paddr = paddr;
@@ -108,7 +113,8 @@ module tic_top
       .rst_n(rst_n),
       .host(host),
       .bank(bank),
-      .cal_ctrl(cal_ctrl)
+      .cal_ctrl(cal_ctrl),
+      .loop(loop_seq)
   );
 
   // Calibration side
@@ -164,23 +170,37 @@ module tic_top
       .window_count(window_count)
   );
 
-  // The loop engine is not built yet, so it never borrows the lane RAM or
-  // the multiplier, and the loop fields of the status read zero.
-  assign stat_loop.ram_req = 1'b0;
-  assign stat_loop.ram_we = 1'b0;
-  assign stat_loop.ram_lane = '0;
-  assign stat_loop.ram_wdata = '0;
-  assign stat_loop.mul_valid = 1'b0;
-  assign stat_loop.mul_a = '0;
-  assign stat_loop.mul_b = '0;
+  tic_loop u_loop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cal_cfg(cal_cfg),
+      .ctrl(cal_ctrl),
+      .stat(stat_loop),
+      .seq(loop_seq),
+      .lane_sum(lane_sum),
+      .word_count(word_count),
+      .clip_count(clip_count),
+      .conc_blocks(conc_blocks),
+      .conc_sum(conc_sum),
+      .conc_square(conc_square),
+      .health(loop_health),
+      .update_count(update_count),
+      .gear(gear),
+      .update_done_event(update_done_event)
+  );
 
+  // The starvation counter belongs to the monitor unit, so STARVED and the
+  // monitor events stay low here
   always_comb begin
     cal_status = '0;
+    cal_status.health = loop_health;
+    cal_status.update_count = update_count;
     cal_status.window_count = 32'(window_count);
+    cal_status.gear = gear;
+    cal_status.update_done_event = update_done_event;
   end
 
   logic unused_cal;
-  assign unused_cal = ^{cal_cfg, tap.valid, stat_loop.done, stat_loop.ram_gnt,
-                        stat_loop.ram_rdata, stat_loop.mul_product};
+  assign unused_cal = ^{tap.valid};
 
 endmodule

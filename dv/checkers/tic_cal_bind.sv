@@ -75,3 +75,27 @@ bind tic_stats tic_stats_checker u_stats_checker (
     .stat_ack(stat_rd.ack),
     .host_issued(host_issued)
 );
+
+bind tic_top tic_loop_checker u_loop_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .soft_reset(cal_ctrl.soft_reset),
+    .track(cal_ctrl.track),
+    .last_window(window.start && window.last),
+    .done(stat_loop.done),
+    .ram_req(stat_loop.ram_req),
+    .ram_gnt(stat_loop.ram_gnt),
+    .mul_valid(stat_loop.mul_valid),
+    .lock_now(u_seq.lock_now),
+    .commit_req(loop_seq.commit_req),
+    .commit_take(loop_seq.commit_take),
+    .update_busy(loop_seq.update_busy),
+    .mode_hold(loop_seq.mode_hold),
+    .active_offset(u_coef_bank.active_offset),
+    .active_gain(u_coef_bank.active_gain),
+    .active_skew(u_coef_bank.active_skew),
+    .learn(u_loop.learn),
+    .clamped(u_loop.clamped),
+    .mac_adding(u_loop.u_calc.tag_add.valid),
+    .acc_op(u_loop.op.acc_op)
+);

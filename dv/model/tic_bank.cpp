@@ -111,6 +111,7 @@ void Sequencer::step_restore(CoefBank& bank, Events& events) {
   if (restore_matches()) {
     bank.load_active_offset_gain();
     commit_phase_ = 2;
+    events.restore_match = true;
   } else {
     bank.reload_shadow();
     events.restore_error = true;
@@ -162,9 +163,10 @@ void Sequencer::start_command(uint32_t command) {
   }
 }
 
-Sequencer::Events Sequencer::clock(const Request& request, CoefBank& bank) {
+Sequencer::Events Sequencer::clock(const Request& request, CoefBank& bank,
+                                   bool update_busy) {
   Events events;
-  const bool blocked = writes_held();
+  const bool blocked = writes_held() || update_busy;
   const uint32_t requested_mode = mode_request_;
 
   // RELEASE and SOFT_RESET act one cycle after their write

@@ -64,6 +64,7 @@ class Sequencer {
 
   struct Events {
     bool restore_error = false;
+    bool restore_match = false;
   };
 
   void reset();
@@ -96,8 +97,12 @@ class Sequencer {
   // The design may show the port either way in this cycle
   bool bank_port_bounded() const;
 
-  // One clock edge, with the request of the transfer completing in this cycle
-  Events clock(const Request& request, CoefBank& bank);
+  // One clock edge, with the request of the transfer completing in this
+  // cycle. The mode in force does not change while a loop update is busy.
+  Events clock(const Request& request, CoefBank& bank, bool update_busy);
+
+  // The loop's commit takes effect in this cycle, as a COMMIT would
+  void start_loop_commit() { commit_phase_ = 1; }
 
  private:
   // Command timing, counted in cycles after the completing cycle a

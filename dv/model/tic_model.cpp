@@ -3,8 +3,10 @@
 #include "tic_model.h"
 
 #include "../../sw/tic_regs.h"
+#include "tic_arith.h"
 #include "tic_bank.h"
 #include "tic_datapath.h"
+#include "tic_loop_model.h"
 #include "tic_regfile.h"
 #include "tic_stats_model.h"
 
@@ -29,6 +31,7 @@ struct Model::State {
   RegisterFile registers;
   CalibrationStatus calibration;
   Statistics statistics;
+  LoopEngine loop;
   uint64_t cycle = 0;
   int port_choice = -1;   // the design's port state in a bounded cycle
   int previous_age = 0;   // snapshot_age() of the cycle before
@@ -44,6 +47,7 @@ struct Model::State {
     sequencer.reset();
     registers.reset();
     statistics.reset();
+    loop.reset();
     calibration = CalibrationStatus{};
     calibration.statistics = &statistics;
     previous_age = 0;
@@ -71,10 +75,15 @@ struct Model::State {
            statistics.port_may_be_busy(cycle);
   }
 
+  // The loop engine may read the bank at any time in its update
+  bool bank_port_bounded() const {
+    return sequencer.bank_port_bounded() || loop.bank_port_bounded(cycle);
+  }
+
   RegisterFile::Access decode() const {
     RegisterFile::Port port;
     port.busy = sequencer.bank_port_busy();
-    port.bounded = sequencer.bank_port_bounded();
+    port.bounded = bank_port_bounded();
     port.choice = port_choice;
 
     // A STAT_P or STAT_R read waits two cycles and then for the lane RAM
@@ -96,6 +105,21 @@ struct Model::State {
     config.agc_holdoff = (holdoff >> TIC_HOLDOFF_AGC_LSB) & 0xFFFFu;
     config.rx_holdoff = (holdoff >> TIC_HOLDOFF_RX_LSB) & 0xFFFFu;
     return config;
+  }
+
+  LoopConfig loop_config() const {
+    return LoopConfig::from_registers(
+        [this](uint32_t offset) { return registers.config(offset); });
+  }
+
+  void show_calibration() {
+    for (int loop_index = 0; loop_index < kLoops; ++loop_index) {
+      calibration.health[loop_index] = loop.health(loop_index);
+    }
+    calibration.update_count = loop.update_count();
+    calibration.gear = loop.gear();
+    calibration.update_busy = loop.busy();
+    calibration.window_count = statistics.window_count();
   }
 };
 
@@ -161,15 +185,30 @@ void Model::tick() {
   capture.snap_lock = s.sequencer.snap_lock();
   capture.config = s.capture_config();
 
+  // What the loop engine sees in this cycle
+  LoopEngine::Inputs loop;
+  loop.statistics = &s.statistics;
+  loop.track = capture.track;
+  loop.soft_reset = capture.soft_reset;
+  loop.snap_lock = capture.snap_lock;
+  loop.config = s.loop_config();
+  loop.active = s.bank.active_set();
+  const bool update_busy = s.loop.busy();
+
   s.datapath.clock(s.in.adc_valid, s.in.adc, s.bank.active_set(),
                    s.sequencer.bypass());
   const Sequencer::Events events = s.sequencer.clock(
-      clean ? access.request : Sequencer::Request{}, s.bank);
-  s.registers.clock(access, events, s.calibration);
+      clean ? access.request : Sequencer::Request{}, s.bank, update_busy);
 
   capture.track_next = s.sequencer.mode() == kModeTrack;
   s.statistics.clock(now, capture);
-  s.calibration.window_count = s.statistics.window_count();
+
+  loop.track_next = capture.track_next;
+  loop.restore_match = events.restore_match;
+  if (s.loop.clock(now, loop, s.bank)) s.sequencer.start_loop_commit();
+  s.calibration.irq_events = s.loop.irq_events();
+  s.registers.clock(access, events, s.calibration);
+  s.show_calibration();
 }
 
 int32_t Model::active(CoefKind kind, int lane) const {
@@ -191,21 +230,50 @@ bool Model::snapshot_in_flight() const {
 int Model::snapshot_age() const { return state_->sequencer.snapshot_age(); }
 
 bool Model::port_bounded() const {
-  return state_->in.rst_n && state_->sequencer.bank_port_bounded();
+  return state_->in.rst_n && state_->bank_port_bounded();
 }
 
 bool Model::port_access() const {
   return state_->in.rst_n && state_->decode().port_question;
 }
 
+// A hold during the loop's update says nothing about the snapshot walk
 int Model::port_age() const {
   const State& s = *state_;
+  const uint64_t port_cycle = s.in.pwrite ? s.cycle : s.cycle - 1;
+  if (s.loop.bank_port_bounded(port_cycle)) return 0;
   return s.in.pwrite ? s.sequencer.snapshot_age() : s.previous_age;
 }
 
 void Model::follow_port(bool busy) { state_->port_choice = busy ? 1 : 0; }
 
 const Statistics& Model::statistics() const { return state_->statistics; }
+
+const LoopEngine& Model::loop() const { return state_->loop; }
+
+Model::ReadBound Model::read_bound(uint32_t offset, uint64_t taken) const {
+  const LoopEngine& loop = state_->loop;
+  ReadBound bound;
+  offset &= kAddressMask;
+
+  // The shadow bank is open until the loop's writes end
+  const uint32_t shadow_base = TIC_REG_SHADOW_OFFSET(0);
+  if (offset >= shadow_base && offset < shadow_base + 0x40u * kCoefKinds &&
+      loop.shadow_open(taken)) {
+    bound.mask = 0;
+    return bound;
+  }
+
+  // Health and gear change at some point of the update, and REASON reads 9
+  // while the commit waits
+  const bool health = offset == TIC_REG_HEALTH_OFFSET ||
+                      offset == TIC_REG_HEALTH_GAIN ||
+                      offset == TIC_REG_HEALTH_SKEW;
+  if ((health || offset == TIC_REG_GEAR) && loop.health_open(taken)) {
+    bound.mask = health && loop.reason_waiting(taken) ? TIC_HEALTH_REASON_MASK : 0u;
+  }
+  return bound;
+}
 
 // A statistics read is checked only if its register has been settled since
 // the access phase began. A STAT_P or STAT_R read returns the sums as they

@@ -36,6 +36,7 @@ struct PortOut {
 enum CoefKind { kOffset = 0, kGain = 1, kSkew = 2 };
 
 class Statistics;
+class LoopEngine;
 
 // Exact and bounded outputs
 //
@@ -66,13 +67,13 @@ class Statistics;
 // abandoned. STATUS.SNAP_LOCK (from a+2), RELEASE, the restore check (its
 // reads are held exactly from a+1 to a+48) and its commit are exact.
 //
-// The capture side and the statistics are modelled, the loop engine is not.
-// In the model it never reads the bank, HEALTH_*, UPDATE_COUNT, GEAR,
-// STATUS.UPDATE_BUSY and the calibration IRQ bits keep their reset values,
-// and the loop's commit window and bank writes are not made. After the last
-// window of an accumulation, the statistics and the correction path
-// therefore stay exact only while the loop's commit waits for the snapshot
-// lock.
+// The loop engine is modelled per update (see LoopEngine). Its commit, the
+// commit window, UPDATE_BUSY, UPDATE_COUNT and UPDATE_DONE are exact. While
+// an update runs, from n_last + 48 to n_last + 1023, the engine may read the
+// bank at any time, so coefficient transfers are bounded as in the snapshot
+// walk, and the SHADOW registers are open while it writes them. HEALTH_* and
+// GEAR are open from n_last + 48 until the commit, except that REASON reads
+// 9 while the commit waits. read_bound() gives these bounds.
 //
 // The statistics registers and WINDOW_COUNT are exact only once the words
 // that change them have settled, so read_checked() tells whether the data of
@@ -120,6 +121,14 @@ class Model {
   bool port_access() const;
   int port_age() const;
   void follow_port(bool busy);
+
+  // Loop engine, and the read data it leaves open for a read that takes
+  // its data in cycle `taken`: only the bits of `mask` are exact
+  struct ReadBound {
+    uint32_t mask = 0xFFFFFFFFu;
+  };
+  const LoopEngine& loop() const;
+  ReadBound read_bound(uint32_t offset, uint64_t taken) const;
 
   // Statistics registers
   const Statistics& statistics() const;

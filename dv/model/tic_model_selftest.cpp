@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "tic_arith.h"
+#include "tic_loop_model.h"
 #include "tic_model.h"
 #include "tic_selftest_bench.h"
 #include "tic_stats_model.h"
@@ -761,6 +762,327 @@ void test_statistics_constant_word() {
   check(stats.exact(0x540, bench.now() - 50), "sums fixed after the second leave");
 }
 
+
+// Loop engine
+
+void test_lead_and_mantissas() {
+  check_equal(tic::lead(1), 0, "lead(1)");
+  check_equal(tic::lead(2), 1, "lead(2)");
+  check_equal(tic::lead(3), 1, "lead(3)");
+  check_equal(tic::lead((1 << 18) - 1), 17, "lead(2^18 - 1)");
+  check_equal(tic::lead(1 << 18), 18, "lead(2^18)");
+  check_equal(static_cast<long long>(tic::shift_signed(-5, 1)), -3, "-5 >>> 1");
+  check_equal(static_cast<long long>(tic::shift_signed(-5, -2)), -20, "-5 shifted by -2");
+
+  // SP = 2^25 has 26 bits, so E = 1 and both mantissas lose one bit
+  tic::StatSums sums;
+  sums.power.fill(1u << 21);
+  sums.pair.fill(-(int64_t{1} << 20) - 1);
+  const tic::Mantissas m = tic::mantissas(sums);
+  check_equal(m.e, 1, "E for SP = 2^25");
+  check_equal(static_cast<long long>(m.mp), 1 << 24, "mP");
+  check_equal(static_cast<long long>(m.mr), -(1 << 23) - 8, "mR floors");
+
+  // mR saturates at -2^26 for SR = -2^44 with E = 1
+  sums.pair.fill(-(int64_t{1} << 40));
+  check_equal(static_cast<long long>(tic::mantissas(sums).mr), -(1 << 26), "mR saturated");
+
+  // A 44-bit SP gives E = 19
+  sums.power.fill((uint64_t{1} << 40) - 1);
+  check_equal(tic::mantissas(sums).e, 19, "E for a 44-bit SP");
+}
+
+void test_loop_errors() {
+  // Offset: M[0] = 2^20 and the others zero give 16 M - SM of 15 * 2^20 and
+  // -2^20. C = 2^18 normalises exactly (shift 17), C = 3 * 2^16 by 2^16, so
+  // 1.5 times too large.
+  tic::StatSums sums;
+  sums.lane_sum[0] = 1 << 20;
+  sums.count = 1u << 18;
+  tic::LaneErrors n = tic::offset_errors(sums);
+  check_equal(static_cast<long long>(n[0]), 120, "offset error, C = 2^18");
+  check_equal(static_cast<long long>(n[9]), -8, "other lane, C = 2^18");
+  sums.count = 3u << 16;
+  n = tic::offset_errors(sums);
+  check_equal(static_cast<long long>(n[0]), 240, "offset error, C = 3 * 2^16");
+  check_equal(static_cast<long long>(n[9]), -16, "other lane, C = 3 * 2^16");
+
+  // Gain: SP = 2^30, lane 0 high and lane 1 low by 2^20, shift 15
+  sums = tic::StatSums{};
+  sums.power.fill(uint64_t{1} << 26);
+  sums.power[0] += 1u << 20;
+  sums.power[1] -= 1u << 20;
+  n = tic::gain_errors(sums);
+  check_equal(static_cast<long long>(n[0]), -512, "gain error of the high lane");
+  check_equal(static_cast<long long>(n[1]), 512, "gain error of the low lane");
+  check_equal(static_cast<long long>(n[7]), 0, "gain error of a matched lane");
+
+  // Skew: P = 2^20 and R = 2^19 everywhere, R[3] higher by 2^10. With
+  // u = 2^31, q[l] = -u except q[3] = 15u, p = 0, -u, -2u, -3u, 12u, 11u, .. u,
+  // pm = 72u >>> 4 = 4.5u, and the shift is lead(2^47 - 2^34) - 20 = 26.
+  sums = tic::StatSums{};
+  sums.power.fill(uint64_t{1} << 20);
+  sums.pair.fill(int64_t{1} << 19);
+  sums.pair[3] += 1 << 10;
+  n = tic::skew_errors(sums);
+  const long long want[tic::kLanes] = {144,  176,  208,  240,  -240, -208, -176, -144,
+                                       -112, -80,  -48,  -16,  16,   48,   80,   112};
+  bool skew_ok = true;
+  for (int lane = 0; lane < tic::kLanes; ++lane) {
+    skew_ok = skew_ok && static_cast<long long>(n[lane]) == want[lane];
+  }
+  check(skew_ok, "skew errors of one excess pair product");
+}
+
+void test_dither_lfsr() {
+  // b = s[15] ^ s[13] ^ s[12] ^ s[10]; from 0xACE1 b = 1 ^ 1 ^ 0 ^ 1 = 1
+  check_equal(tic::dither_lfsr_step(0xACE1u), 0x59C3, "first dither step");
+  check_equal(tic::dither_lfsr_step(0x59C3u), 0xB387, "second dither step");
+  check_equal(tic::dither_lfsr_step(0xB387u), 0x670F, "third dither step");
+  uint16_t state = tic::kDitherSeed;
+  const uint16_t lanes[] = {0xE455, 0xDD17, 0xE30B};
+  for (const uint16_t want : lanes) {
+    for (int step = 0; step < 16; ++step) state = tic::dither_lfsr_step(state);
+    check_equal(state, want, "state before a lane's step");
+  }
+  check_equal(tic::dither(0xE455, 6), 57, "dither of SHIFT 6");
+  check_equal(tic::dither(0xE455, 16), 0xE455, "dither of SHIFT 16");
+  check_equal(tic::dither(0xE455, 20), 0xE4550, "dither of SHIFT 20");
+  check_equal(tic::dither(0xE455, 0), 0, "dither of SHIFT 0");
+
+  // x^16 + x^14 + x^13 + x^11 + 1 is primitive
+  state = tic::kDitherSeed;
+  int period = 0;
+  do {
+    state = tic::dither_lfsr_step(state);
+    ++period;
+  } while (state != tic::kDitherSeed && period < (1 << 16));
+  check_equal(period, (1 << 16) - 1, "dither LFSR period");
+}
+
+void test_zero_sum() {
+  // T = 120: m = 7 and a remainder of 8 taken from lanes 0 to 7
+  std::array<int64_t, kLanes> v{};
+  for (int lane = 0; lane < kLanes; ++lane) v[lane] = lane;
+  tic::LaneValues out = tic::zero_sum(v, -4096, 4095);
+  check_equal(out[0], -8, "lane 0 after the zero-sum");
+  check_equal(out[7], -1, "lane 7 takes the remainder");
+  check_equal(out[8], 1, "lane 8 does not");
+  check_equal(out[15], 8, "lane 15");
+  long long total = 0;
+  for (const int32_t value : out) total += value;
+  check_equal(total, 0, "vector sums to zero");
+
+  // T = -17: m = -2 and a remainder of 15
+  v.fill(0);
+  v[0] = -17;
+  out = tic::zero_sum(v, -2048, 2047);
+  check_equal(out[0], -16, "negative total, lane 0");
+  check_equal(out[14], 1, "negative total, lane 14");
+  check_equal(out[15], 2, "negative total, lane 15");
+
+  // A lane pushed past its range is clamped and the sum is left at 3584
+  v.fill(4095);
+  v[0] = -4096;
+  out = tic::zero_sum(v, -4096, 4095);
+  check_equal(out[0], -4096, "lane clamped after the redistribution");
+  check_equal(out[1], 512, "other lanes after the redistribution");
+}
+
+void test_loop_step() {
+  // Clamp: lane 0 at 4000 stepped up by the full 1024 and lane 1 down, both
+  // clamped. T = -1, so lane 15 gets the 1 of the remainder.
+  tic::LoopConfig::Step step;
+  tic::LaneErrors errors{};
+  errors[0] = tic::Wide{1} << 40;
+  errors[1] = -(tic::Wide{1} << 40);
+  tic::LaneValues active{};
+  active[0] = 4000;
+  active[1] = -4000;
+  uint16_t lfsr = tic::kDitherSeed;
+  tic::LoopResult result = tic::loop_step(errors, active, -4096, 4095, 1, step, lfsr);
+  check_equal(result.next[0], 4095, "stepped lane clamped high");
+  check_equal(result.next[1], -4096, "stepped lane clamped low");
+  check_equal(result.next[2], 0, "unstepped lane");
+  check_equal(result.next[15], 1, "lane 15 takes the remainder");
+  check_equal(result.largest_step, 1024, "largest step at STEP_MAX");
+  check(result.clamped, "clamped vector");
+  check_equal(lfsr, 0xAFDA, "LFSR after sixteen lanes");
+
+  // Dither: n = 100 at SHIFT 6 with d = 57 (lane 0's state 0xE455) steps
+  // (100 + 57) >>> 6 = 2, and lane 1 with n = -100 and d = 0xDD17 >> 10 = 55
+  // steps -1. Leakage of c >>> 2 steps lanes 2 and 3 by 2 and -1. Then
+  // T = 2, so lanes 0 and 1 each give back one.
+  errors = {};
+  errors[0] = 100;
+  errors[1] = -100;
+  active = {};
+  active[2] = -7;
+  active[3] = 7;
+  step.leak_shift = 2;
+  lfsr = tic::kDitherSeed;
+  result = tic::loop_step(errors, active, -2048, 2047, 6, step, lfsr);
+  check_equal(result.next[0], 1, "dithered step up");
+  check_equal(result.next[1], -2, "dithered step down");
+  check_equal(result.next[2], -5, "leakage of -7 >>> 2 = -2");
+  check_equal(result.next[3], 6, "leakage of 7 >>> 2 = 1");
+  check_equal(result.largest_step, 2, "largest step after leakage");
+  check(!result.clamped, "not clamped");
+}
+
+void test_gear_schedule() {
+  // Reset steps of the offset loop: 1 for four learned updates, then one
+  // more per four, and 6 from the 21st on
+  tic::LoopConfig::Step step;
+  tic::Gear gear;
+  bool shifts_ok = true;
+  for (int update = 1; update <= 30; ++update) {
+    const uint32_t want = update <= 20 ? 1 + (update - 1) / 4 : 6;
+    shifts_ok = shifts_ok && tic::loop_shift(step, gear) == want;
+    tic::advance_gear(gear, step);
+  }
+  check(shifts_ok, "offset shifts 1,1,1,1,2,..,5,6,6");
+  check_equal(gear.k, 5, "final gear count");
+
+  step.shift_final = 3;
+  step.shift_start = 5;
+  check_equal(tic::loop_shift(step, tic::Gear{}), 3, "SHIFT_FINAL below SHIFT_START");
+  check_equal(tic::restored_gear(step).k, 0, "restored gear with no gears to go");
+  step.shift_start = 1;
+  step.shift_final = 7;
+  check_equal(tic::restored_gear(step).k, 6, "restored gear");
+  step.gear_updates = 0;
+  check_equal(tic::loop_shift(step, tic::Gear{}), 7, "GEAR_UPDATES 0 starts in the final gear");
+}
+
+void test_update_reasons() {
+  // Matched lanes of a tone near 0.1 fs: P = 2^30, R = P cos w
+  tic::StatSums sums;
+  sums.power.fill(uint64_t{1} << 30);
+  sums.pair.fill(static_cast<int64_t>(0.809 * (1 << 30)));
+  sums.count = 200000;
+  const tic::LoopConfig config;
+  const tic::LaneValues zero{};
+  using Reasons = std::array<uint32_t, tic::kLoops>;
+  auto reasons = [&](const tic::StatSums& s, const tic::LoopConfig& c) {
+    return tic::update_reasons(s, 12, c, zero);
+  };
+  check(reasons(sums, config) == Reasons{0, 0, 0}, "every loop learns");
+
+  tic::LoopConfig disabled = config;
+  disabled.loop_enable = 5;
+  check(reasons(sums, disabled) == Reasons{0, 1, 0}, "gain loop disabled");
+
+  // CL > 2^12 >> 2 = 1024
+  tic::StatSums clipped = sums;
+  clipped.clip = 1024;
+  check(reasons(clipped, config) == Reasons{0, 0, 0}, "1024 clipped windows pass");
+  clipped.clip = 1025;
+  check(reasons(clipped, config) == Reasons{4, 4, 4}, "1025 clipped windows freeze");
+
+  // SP >> 16 against the floor of 4096: SP = 2^28 passes, 2^28 - 16 fails
+  tic::StatSums quiet = sums;
+  quiet.power.fill(uint64_t{1} << 24);
+  quiet.pair.fill(static_cast<int64_t>(0.809 * (1 << 24)));
+  check(reasons(quiet, config) == Reasons{0, 0, 0}, "power at the floor");
+  quiet.power[3] -= 1;
+  check(reasons(quiet, config)[1] == 3, "power below the floor");
+
+  // Offset test: lane 0 estimate 2 (16 M - SM) / C against 40 LSB
+  tic::StatSums offset = sums;
+  offset.lane_sum[0] = 17066666;  // 2 * 15 * M = 511999980 against 512e6
+  check(reasons(offset, config)[0] == 0, "offset estimate inside 2560");
+  offset.lane_sum[0] = 17066667;
+  check(reasons(offset, config)[0] == 5, "offset estimate past 2560");
+  offset.lane_sum[0] = -17066667;
+  check(reasons(offset, config)[0] == 5, "negative offset estimate past 2560");
+  tic::LaneValues held{};
+  held[0] = 1;  // C * o[0] brings the estimate back by 2e5
+  check(tic::update_reasons(offset, 12, config, held)[0] == 0, "active offset counted");
+
+  // Spread: 16 P[5] - SP = 15 * 2^28 against SP >> 3 = 2^31 + 2^25
+  tic::StatSums spread = sums;
+  spread.power[5] += uint64_t{1} << 28;
+  check(reasons(spread, config) == Reasons{0, 6, 6}, "spread of one lane power");
+
+  // Near fs/2 and near DC against SP = 2^34
+  tic::StatSums nyquist = sums;
+  nyquist.pair.fill(-static_cast<int64_t>(0.99 * (1 << 30)));
+  check(reasons(nyquist, config) == Reasons{0, 0, 7}, "near fs/2");
+  tic::StatSums dc = sums;
+  dc.pair.fill(static_cast<int64_t>(0.999 * (1 << 30)));
+  check(reasons(dc, config) == Reasons{0, 0, 8}, "near DC");
+
+  // Concentration: V = 4 - 0 and X = 64 >> 2 = 16, 4V = 16 does not fire,
+  // V = 5 does
+  tic::StatSums conc = sums;
+  conc.blocks = 1024;
+  conc.block_square = 4 << 10;
+  conc.power[0] = conc.power[1] = uint64_t{1} << 30;
+  conc.pair[0] = (int64_t{1} << 30) - (int64_t{32} << 12);
+  check(!tic::concentration_test(conc, 12, 2), "4V equal to X >> 2");
+  conc.block_square = 5 << 10;
+  check(tic::concentration_test(conc, 12, 2), "4V above X >> 2");
+  conc.blocks = 1023;
+  check(!tic::concentration_test(conc, 12, 2), "fewer than 1024 blocks");
+}
+
+// One update at W = 13 on a constant word x = k - 8, so C = 2^18 and the
+// offset loop alone learns: its error is 4 (16 x + 8) and its first step at
+// SHIFT 1 is 32 x + 16 exactly. Gain and skew see too little power.
+void test_update_port_level() {
+  Bench bench;
+  Bench::Word word{};
+  for (int k = 0; k < kLanes; ++k) word[k] = k - 8;
+  bench.stimulus = [&](uint64_t) { return word; };
+  bench.reset();
+  bench.write(0x050, 0);
+  bench.write(0x020, 13 | (7u << 8));
+  bench.write(0x014, 1u << 10);
+  bench.in.rx_window = true;
+  bench.idle(3);
+  const uint64_t entered = bench.write(kModeReq, 1).done;
+
+  // Last window from the schedule, every candidate kept
+  uint64_t n_last = entered + 3;
+  uint32_t state = tic::kCaptureSeed;
+  for (int window = 1; window < (1 << 13); ++window) {
+    for (int step = 0; step < 5; ++step) state = tic::capture_lfsr_step(state);
+    n_last += 32 + (state & 31u);
+  }
+  const uint64_t a = n_last + 1024;
+
+  bench.idle(static_cast<int>(n_last + 47 - bench.now()));
+  check(!bench.model.loop().busy(), "update not busy in n_last + 47");
+  bench.idle(1);
+  check(bench.model.loop().busy(), "update busy from n_last + 48");
+  check_equal(bench.read(kStatus).rdata & 0xF, 0x9, "STATUS: TRACK and UPDATE_BUSY");
+  const Transfer held = bench.write(kModeReq, 0);
+  check(!held.error, "MODE_REQ accepted during the update");
+
+  bench.idle(static_cast<int>(a - 1 - bench.now()));
+  check_equal(bench.read(0x070).rdata, 0, "UPDATE_COUNT in cycle a");
+  check_equal(bench.read(0x060).rdata, 0x00F00101u,
+              "HEALTH_OFFSET in a+3: learned, UPDATES 1, LAST_STEP 240");
+  check(!bench.model.loop().busy() && bench.model.mode() == 1, "update ended in a+5");
+  bench.idle(1);
+  check_equal(bench.model.mode(), 0, "mode changed at the end of a+5");
+  check_equal(bench.read(0x070).rdata, 1, "UPDATE_COUNT after the commit");
+  check(!bench.log.at(a + 1).irq && bench.log.at(a + 2).irq, "irq of UPDATE_DONE in a+2");
+
+  bool offsets_ok = true;
+  for (int k = 0; k < kLanes; ++k) {
+    offsets_ok = offsets_ok && bench.read(0x200 + 4 * k).rdata ==
+                                   static_cast<uint32_t>(32 * (k - 8) + 16);
+  }
+  check(offsets_ok, "offsets stepped by 32 x + 16");
+  check_equal(bench.read(0x240).rdata, 0, "gains held");
+  check_equal(bench.read(0x060).rdata, 0x00F00104u, "HEALTH_OFFSET after leaving TRACK");
+  check_equal(bench.read(0x064).rdata, 0x4, "HEALTH_GAIN after leaving TRACK");
+  check_equal(bench.read(0x078).rdata, 0, "GEAR after one learned update");
+  check_equal(bench.read(0x010).rdata, 1u << 10, "UPDATE_DONE");
+}
+
 }  // namespace
 
 int main() {
@@ -782,6 +1104,14 @@ int main() {
     test_tap_and_level();
     test_window_products();
     test_statistics_constant_word();
+    test_lead_and_mantissas();
+    test_loop_errors();
+    test_dither_lfsr();
+    test_zero_sum();
+    test_loop_step();
+    test_gear_schedule();
+    test_update_reasons();
+    test_update_port_level();
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;

@@ -12,8 +12,7 @@ namespace tic {
 
 class Statistics;
 
-// What the calibration side shows the registers. All zero until that side
-// is modelled, which is its state after a reset.
+// What the calibration side shows the registers
 struct CalibrationStatus {
   std::array<uint32_t, 3> health{};
   uint32_t update_count = 0;

@@ -3,7 +3,6 @@
 #include "tic_stats_model.h"
 
 #include <algorithm>
-#include <limits>
 
 #include "tic_arith.h"
 
@@ -11,7 +10,6 @@ namespace tic {
 
 namespace {
 
-constexpr uint64_t kUnknown = std::numeric_limits<uint64_t>::max();
 constexpr uint32_t kCandidateMask = 0x1Fu;
 constexpr int32_t kRawMin = -2048;
 constexpr int32_t kRawMax = 2047;
@@ -265,11 +263,8 @@ void Statistics::process_word(uint64_t n) {
   }
 }
 
-// A group stays unknown until it is cleared
 void Statistics::settle(Group group, uint64_t from) {
-  if (certain_from_[group] != kUnknown) {
-    certain_from_[group] = std::max(certain_from_[group], from);
-  }
+  certain_from_[group] = std::max(certain_from_[group], from);
 }
 
 void Statistics::clear(uint64_t visible) {
@@ -280,10 +275,8 @@ void Statistics::clear(uint64_t visible) {
 }
 
 // LOG_WINDOWS and QUAL_LEVEL are taken as they stand in the start cycle
-void Statistics::start(uint64_t cycle, const Config& config, bool certain) {
+void Statistics::start(uint64_t cycle, const Config& config) {
   clear(cycle + 1);
-  if (!certain) schedule_known_ = false;
-  if (!schedule_known_) certain_from_.fill(kUnknown);
 
   collecting_ = true;
   ended_ = false;
@@ -309,23 +302,23 @@ void Statistics::clock(uint64_t cycle, const Inputs& inputs) {
     ended_ = false;
     stop_word_ = kNoStop;
     lfsr_ = kCaptureSeed;
-    schedule_known_ = true;
     rx_before_ = false;
   }
 
-  // The loop commit, held while the snapshot lock is held. The cycle after
-  // a held commit is not fixed closely enough to predict the next schedule.
+  // The loop commit, in the first cycle from n_last + 1024 in which
+  // STATUS.SNAP_LOCK reads 0
   const bool loop_commit =
       ended_ && cycle >= commit_cycle_ && !inputs.snap_lock;
-  const bool commit_on_time = cycle == commit_cycle_;
+  loop_committed_ = loop_commit;
   if (loop_commit) ended_ = false;
 
   if (inputs.track_next &&
       (!inputs.track || inputs.soft_reset || loop_commit)) {
-    start(cycle, inputs.config, !loop_commit || commit_on_time);
+    start(cycle, inputs.config);
   } else if (inputs.track && !inputs.track_next) {
-    // Leaving TRACK: this word is the last of the accumulation. The loop
-    // engine is not modelled, so a commit it still owes is forgotten.
+    // Leaving TRACK: this word is the last of the accumulation. The mode
+    // cannot change while an update is busy, so an accumulation that ended
+    // less than 48 cycles before gets no update.
     if (collecting_) stop_word_ = cycle;
     ended_ = false;
   }

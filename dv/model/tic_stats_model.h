@@ -45,7 +45,7 @@ constexpr uint64_t kConcDelay = 40;
 constexpr uint64_t kWindowDelay = 48;
 
 // Commit of the loop engine, counted from the last window
-constexpr uint64_t kLoopCommitDelay = 520;
+constexpr uint64_t kLoopCommitDelay = 1024;
 
 // A STAT_P or STAT_R read completes at most this many cycles after its
 // access phase starts
@@ -90,9 +90,6 @@ uint32_t stat_defined_bits(uint32_t offset);
 // STAT_COUNT show it from cycle n+8. The design is bound only by the latest
 // cycle of each statistic, so a register is left unchecked
 //   * from the word that changes it until that bound (8, 40 or 48 cycles);
-//   * for every later accumulation, until a soft reset or rst_n reloads the
-//     LFSR, when the loop's commit waited for the snapshot lock, because the
-//     cycle of the next start and so the schedule are then open.
 // When TRACK is left at the end of cycle m, words up to m are still taken
 // in and the sums then hold, so they stay exact.
 //
@@ -136,6 +133,9 @@ class Statistics {
   bool maps(uint32_t offset) const;
   uint32_t read(uint32_t offset) const;
   uint32_t window_count() const { return sums_.windows; }
+
+  // The loop's commit took effect in the cycle of the last clock()
+  bool loop_committed() const { return loop_committed_; }
 
   // Whether the specification fixes the value of the register at `offset`
   // in every cycle from `since` up to the current one
@@ -182,7 +182,7 @@ class Statistics {
   void process_word(uint64_t n);
   void settle(Group group, uint64_t from);
   void clear(uint64_t visible);
-  void start(uint64_t cycle, const Config& config, bool certain);
+  void start(uint64_t cycle, const Config& config);
   static Group group_of(uint32_t offset);
 
   std::array<WordInfo, kHistory> words_{};
@@ -194,7 +194,6 @@ class Statistics {
 
   // Schedule
   uint32_t lfsr_ = kCaptureSeed;
-  bool schedule_known_ = true;
   bool collecting_ = false;
   bool ended_ = false;
   uint64_t first_candidate_ = 0;
@@ -203,6 +202,7 @@ class Statistics {
   uint64_t last_window_ = 0;
   uint64_t commit_cycle_ = 0;
   uint32_t target_windows_ = 0;
+  bool loop_committed_ = false;
   int32_t level_ = 0;
   uint64_t stop_word_ = kNoStop;  // last word once TRACK has been left
 
@@ -215,7 +215,7 @@ class Statistics {
   int64_t block_acc_ = 0;
   uint32_t conc_words_ = 0;
 
-  // First cycle from which each group is certain, UINT64_MAX when unknown
+  // First cycle from which each group is certain
   std::array<uint64_t, kGroups> certain_from_{};
 
   // Counters for tests

@@ -62,4 +62,12 @@ void test_stats_clip(Bench& bench);
 void test_stats_reset(Bench& bench);
 void test_stats_modes(Bench& bench);
 
+// Loop update
+void test_loop_track(Bench& bench);
+void test_loop_disable(Bench& bench);
+void test_loop_snapshot(Bench& bench);
+void test_loop_soft_reset(Bench& bench);
+void test_loop_mode_pending(Bench& bench);
+void test_loop_clip(Bench& bench);
+
 }  // namespace tb

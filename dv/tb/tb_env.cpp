@@ -280,7 +280,15 @@ ApbRelax Env::relax(const Cycle& now) {
     return loose;
   }
   const Cycle* taken = read_taken();
-  if (taken == nullptr || !taken->snapshot_in_flight) return loose;
+  if (taken == nullptr) return loose;
+
+  // SHADOW, HEALTH_* and GEAR while a loop update runs
+  const tic::Model::ReadBound bound = model.read_bound(word, taken->number);
+  loose.prdata_mask = bound.mask;
+  const bool read_done = now.in.psel && now.in.penable && !now.in.pwrite && now.seen.pready;
+  if (read_done && bound.mask != 0xFFFFFFFFu) ++loop_bounded_reads_;
+
+  if (!taken->snapshot_in_flight) return loose;
   const uint32_t addr = now.in.paddr & 0xFFCu;
   if (addr == TIC_REG_STATUS && taken->snapshot_age != 0) {
     loose.prdata_mask = ~TIC_STATUS_SNAP_VALID;

@@ -106,6 +106,7 @@ class Env {
   void collect_reads(std::vector<std::string>* sink) { read_sink_ = sink; }
   uint64_t checked_stat_reads() const { return checked_stat_reads_; }
   uint64_t unchecked_stat_reads() const { return unchecked_stat_reads_; }
+  uint64_t loop_bounded_reads() const { return loop_bounded_reads_; }
 
  private:
   struct Entry {
@@ -140,6 +141,7 @@ class Env {
   std::vector<std::string>* read_sink_ = nullptr;
   uint64_t checked_stat_reads_ = 0;
   uint64_t unchecked_stat_reads_ = 0;
+  uint64_t loop_bounded_reads_ = 0;
 
   // Start of the design's snapshot walk, counted from the SNAPSHOT cycle and
   // narrowed by every bounded cycle the design shows

@@ -33,6 +33,12 @@ const std::vector<TestEntry>& test_table() {
       {"stats_clip", test_stats_clip},
       {"stats_reset", test_stats_reset},
       {"stats_modes", test_stats_modes},
+      {"loop_track", test_loop_track},
+      {"loop_disable", test_loop_disable},
+      {"loop_snapshot", test_loop_snapshot},
+      {"loop_soft_reset", test_loop_soft_reset},
+      {"loop_mode_pending", test_loop_mode_pending},
+      {"loop_clip", test_loop_clip},
   };
   return table;
 }

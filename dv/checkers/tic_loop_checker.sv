@@ -1,0 +1,167 @@
+// Loop engine: commit cycle, borrowed resources and committed vectors
+
+module tic_loop_checker
+  import tic_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic soft_reset,
+    input logic track,
+
+    // Statistics engine and capture
+    input logic last_window,
+    input logic done,
+    input logic ram_req,
+    input logic ram_gnt,
+    input logic mul_valid,
+
+    // Sequencer and bank
+    input logic lock_now,
+    input logic commit_req,
+    input logic commit_take,
+    input logic update_busy,
+    input logic mode_hold,
+    input logic [NumLanes-1:0][OffsetWidth-1:0] active_offset,
+    input logic [NumLanes-1:0][GainWidth-1:0] active_gain,
+    input logic [NumLanes-1:0][SkewWidth-1:0] active_skew,
+
+    // Engine
+    input logic [NumLoops-1:0] learn,
+    input logic [NumLoops-1:0] clamped,
+    input logic mac_adding,
+    input loop_acc_op_e acc_op
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // The last window arrives at the statistics engine in cycle n_last + 8
+  localparam int unsigned WindowToLast = 8;
+  localparam int unsigned CommitAfterLast = 1024;
+  localparam int unsigned CommitDue = CommitAfterLast - WindowToLast;
+  localparam int unsigned WindowCycles = SkewCommitDelay + 1;  // a+1 to a+4
+  localparam int unsigned SettleCycles = WindowCycles + 1;  // loaded in a+5
+  localparam int unsigned SinceWidth = 11;
+  localparam int signed MeanLimit = 16 * NumLanes;
+
+  logic [SinceWidth-1:0] since_last;
+  logic counting;
+  logic due;
+  logic waiting;
+
+  // Cycles since the last window of the accumulation, independent of the
+  // engine's own count
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset || !track) begin
+      counting <= 1'b0;
+      since_last <= '0;
+    end else if (last_window) begin
+      counting <= 1'b1;
+      since_last <= SinceWidth'(1);
+    end else if (counting && since_last != '1) begin
+      since_last <= since_last + 1'b1;
+    end
+  end
+
+  assign due = counting && since_last == SinceWidth'(CommitDue);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset || commit_take) waiting <= 1'b0;
+    else if (due) waiting <= 1'b1;
+  end
+
+  // Lane sums of a committed vector, taken once the skews are loaded
+  function automatic int lane_total(input logic [NumLanes-1:0][OffsetWidth-1:0] values,
+                                    input int width);
+    int sum;
+    sum = 0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (width == OffsetWidth) sum += int'(signed'(values[lane]));
+      else sum += int'(signed'(values[lane][GainWidth-1:0]));
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [NumLanes-1:0][OffsetWidth-1:0] widen(
+      input logic [NumLanes-1:0][GainWidth-1:0] values);
+    logic [NumLanes-1:0][OffsetWidth-1:0] wide;
+    for (int lane = 0; lane < NumLanes; lane++) wide[lane] = OffsetWidth'(signed'(values[lane]));
+    return wide;
+  endfunction
+
+  function automatic logic mean_near_zero(input int sum);
+    return sum <= MeanLimit && sum >= -MeanLimit;
+  endfunction
+
+  // Borrowed resources
+  resources_only_when_done :
+  assert property (ram_req || mul_valid |-> done)
+  else $error("loop engine used the lane RAM or the multiplier while done was low");
+
+  ram_reads_granted :
+  assert property (ram_req |-> ram_gnt)
+  else $error("loop engine lane RAM read not granted in its cycle");
+
+  one_adder_user :
+  assert property (mac_adding |-> acc_op == AccHold)
+  else $error("accumulator operation issued while a product was being added");
+
+  // Commit cycle: n_last + 1024, or the first later cycle without the lock
+  commit_on_time :
+  assert property (due && update_busy && !lock_now |-> commit_take)
+  else $error("loop commit did not take effect in cycle n_last + 1024");
+
+  commit_after_lock :
+  assert property (waiting && !lock_now && commit_req |-> commit_take)
+  else $error("loop commit waited although the snapshot lock was free");
+
+  commit_not_early :
+  assert property (commit_take |-> due || waiting)
+  else $error("loop commit took effect before cycle n_last + 1024");
+
+  mode_held :
+  assert property (update_busy |-> mode_hold)
+  else $error("mode in force not held during the update");
+
+  // Committed vectors. A frozen loop keeps its active values, and a loop
+  // that learned has its lane mean within 16 LSB of zero unless a lane
+  // ended at its range limit.
+  frozen_offsets_kept :
+  assert property (commit_take && !learn[LoopOffset] ##1 !soft_reset [* WindowCycles] |=>
+                   active_offset == $past(active_offset, SettleCycles))
+  else $error("commit changed the offsets of a frozen loop");
+
+  frozen_gains_kept :
+  assert property (commit_take && !learn[LoopGain] ##1 !soft_reset [* WindowCycles] |=>
+                   active_gain == $past(active_gain, SettleCycles))
+  else $error("commit changed the gains of a frozen loop");
+
+  frozen_skews_kept :
+  assert property (commit_take && !learn[LoopSkew] ##1 !soft_reset [* WindowCycles] |=>
+                   active_skew == $past(active_skew, SettleCycles))
+  else $error("commit changed the skews of a frozen loop");
+
+  learned_offsets_centred :
+  assert property (commit_take && learn[LoopOffset] && !clamped[LoopOffset] ##1
+                   !soft_reset [* WindowCycles] |=>
+                   mean_near_zero(lane_total(active_offset, OffsetWidth)))
+  else $error("committed offsets have a lane mean beyond 16 LSB");
+
+  learned_gains_centred :
+  assert property (commit_take && learn[LoopGain] && !clamped[LoopGain] ##1
+                   !soft_reset [* WindowCycles] |=>
+                   mean_near_zero(lane_total(widen(active_gain), GainWidth)))
+  else $error("committed gains have a lane mean beyond 16 LSB");
+
+  learned_skews_centred :
+  assert property (commit_take && learn[LoopSkew] && !clamped[LoopSkew] ##1
+                   !soft_reset [* WindowCycles] |=>
+                   mean_near_zero(lane_total(widen(active_skew), SkewWidth)))
+  else $error("committed skews have a lane mean beyond 16 LSB");
+
+  commit_waited_for_lock :
+  cover property (waiting && !lock_now && commit_take);
+
+endmodule

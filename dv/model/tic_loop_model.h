@@ -1,0 +1,268 @@
+// Loop engine: update tests, loops, gear schedule and health, stepped per update
+#ifndef TIC_LOOP_MODEL_H
+#define TIC_LOOP_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <limits>
+
+#include "../../sw/tic_regs.h"
+#include "tic_bank.h"
+#include "tic_model.h"
+#include "tic_stats_model.h"
+
+namespace tic {
+
+constexpr int kLoops = 3;
+
+// Update timing, counted from the word of the last window
+constexpr uint64_t kUpdateStartDelay = 48;
+constexpr uint64_t kCommitWindowCycles = 4;
+
+// Constants of the update tests
+constexpr int64_t kOffsetTestLimit = 2560;  // 40 LSB in offset LSB
+constexpr uint32_t kConcBlocksNeeded = 1024;
+constexpr int kConcLogBlocks = 10;
+
+// Steps
+constexpr int64_t kErrorLimit = int64_t{1} << 23;
+constexpr uint16_t kDitherSeed = 0xACE1u;
+constexpr int kDitherBits = 16;
+constexpr uint32_t kLastStepMax = 65535;
+constexpr uint32_t kUpdatesMax = 255;
+
+// Reasons of the health registers
+enum Reason : uint32_t {
+  kReasonLearned = 0,
+  kReasonDisabled = 1,
+  kReasonMode = 2,
+  kReasonLowPower = 3,
+  kReasonClipping = 4,
+  kReasonOffsetTone = 5,
+  kReasonSpread = 6,
+  kReasonNyquist = 7,
+  kReasonNearDc = 8,
+  kReasonSnapshotLock = 9,
+};
+
+using Wide = __int128;
+using LaneErrors = std::array<Wide, kLanes>;
+using LaneValues = std::array<int32_t, kLanes>;
+
+// Fields of the configuration registers that an update takes
+struct LoopConfig {
+  struct Step {
+    uint32_t shift_start = 1;
+    uint32_t shift_final = 6;
+    uint32_t gear_updates = 4;
+    uint32_t leak_shift = 0;
+    uint32_t step_max = 1024;
+  };
+  uint32_t loop_enable = 7;
+  std::array<Step, kLoops> step{};
+  uint32_t power_floor = 4096;
+  uint32_t clip_shift = 2;
+  uint32_t spread_shift = 3;
+  uint32_t nyquist_shift = 6;
+  uint32_t dc_shift = 8;
+  uint32_t conc_shift = 2;
+
+  // From the raw register values, indexed by register offset
+  template <typename Read>
+  static LoopConfig from_registers(Read read);
+};
+
+// Gear count k and learned updates u in the current gear
+struct Gear {
+  uint32_t k = 0;
+  uint32_t u = 0;
+};
+
+// Position of the leading one of a positive value; zero for zero
+int lead(Wide value);
+
+// Shift right by `shift`, or left by -shift, rounding towards minus infinity
+Wide shift_signed(Wide value, int shift);
+
+// Sums and mantissas
+struct Mantissas {
+  Wide sp = 0;
+  Wide sr = 0;
+  Wide sm = 0;
+  int e = 0;
+  Wide mp = 0;
+  Wide mr = 0;
+};
+Mantissas mantissas(const StatSums& sums);
+
+// Reason of each loop, kReasonLearned when it learns
+std::array<uint32_t, kLoops> update_reasons(const StatSums& sums, uint32_t log_windows,
+                                            const LoopConfig& config,
+                                            const LaneValues& active_offsets);
+bool offset_test(const StatSums& sums, const LaneValues& active_offsets);
+bool concentration_test(const StatSums& sums, uint32_t log_windows, uint32_t conc_shift);
+
+// Errors n[l] of each loop before saturation
+LaneErrors offset_errors(const StatSums& sums);
+LaneErrors gain_errors(const StatSums& sums);
+LaneErrors skew_errors(const StatSums& sums);
+
+// Rounding dither
+uint16_t dither_lfsr_step(uint16_t state);
+int64_t dither(uint16_t state, uint32_t shift);
+
+// Shift of a loop in its current gear, and the gear after a learned update
+uint32_t loop_shift(const LoopConfig::Step& step, const Gear& gear);
+void advance_gear(Gear& gear, const LoopConfig::Step& step);
+Gear restored_gear(const LoopConfig::Step& step);
+
+// The zero-sum rule on a vector of new values, clamped to lo..hi at the end
+LaneValues zero_sum(const std::array<int64_t, kLanes>& values, int32_t lo, int32_t hi);
+
+// One loop that learns: new vector, largest step and clamp flag. The dither
+// LFSR takes its sixteen steps before every lane.
+struct LoopResult {
+  LaneValues next{};
+  uint32_t largest_step = 0;
+  bool clamped = false;
+};
+LoopResult loop_step(const LaneErrors& errors, const LaneValues& active, int32_t lo,
+                     int32_t hi, uint32_t shift, const LoopConfig::Step& step,
+                     uint16_t& lfsr);
+
+// A whole update from the statistics and the active set
+struct UpdateResult {
+  std::array<uint32_t, kLoops> reason{};
+  std::array<bool, kLoops> learned{};
+  std::array<uint32_t, kLoops> largest_step{};
+  std::array<bool, kLoops> clamped{};
+  CoefSet next;
+};
+UpdateResult compute_update(const StatSums& sums, uint32_t log_windows, const LoopConfig& config,
+                            const CoefSet& active, const std::array<Gear, kLoops>& gears,
+                            uint16_t& lfsr);
+
+// The loop engine of the block, stepped at every clock edge after the
+// statistics.
+//
+// The update starts in cycle n_last + 48 and its results are computed at the
+// edge that ends that cycle, with the configuration, active set and sums of
+// that cycle. The 48 shadow values are written at the same edge. The design
+// may write them in any order up to cycle n_last + 1023, so shadow_open()
+// tells when the SHADOW registers are not fixed. The commit takes effect in
+// cycle a, which the statistics decide, and UPDATE_COUNT, UPDATE_DONE, the
+// health fields and the gear counts take their new values at the edge that
+// ends cycle a. The specification does not say when in the update the
+// health fields and GEAR change, so health_open() leaves them unchecked from
+// n_last + 48 to a, except for REASON 9 while the commit waits.
+//
+// The converged and diverged monitors and the starvation counter are not
+// built yet. CONVERGED, DIVERGED and their IRQ bits and STARVED stay at
+// their reset values, so tests must keep those monitors from firing.
+class LoopEngine {
+ public:
+  struct Inputs {
+    const Statistics* statistics = nullptr;
+    bool track = false;        // TRACK in force in this cycle
+    bool track_next = false;   // TRACK in force after this edge
+    bool soft_reset = false;   // a soft reset acts at this edge
+    bool restore_match = false;
+    bool snap_lock = false;    // STATUS.SNAP_LOCK in this cycle
+    LoopConfig config;         // as it stands in this cycle
+    CoefSet active;            // as it stands in this cycle
+  };
+
+  void reset();
+
+  // The edge at the end of cycle `cycle`. Returns true when the loop's
+  // commit takes effect in this cycle, so the bank's commit window follows.
+  bool clock(uint64_t cycle, const Inputs& inputs, CoefBank& bank);
+
+  // Registers as they read in the current cycle
+  bool busy() const { return phase_ != Phase::kIdle; }
+  uint32_t health(int loop) const;
+  uint32_t update_count() const { return update_count_; }
+  uint32_t gear() const;
+  uint32_t irq_events() const { return irq_events_; }
+
+  // Bounds of the last update, by the cycle in which a read takes its data
+  bool bank_port_bounded(uint64_t cycle) const;
+  bool shadow_open(uint64_t cycle) const;
+  bool health_open(uint64_t cycle) const;
+  bool reason_waiting(uint64_t cycle) const;
+
+  // Introspection for tests
+  uint16_t lfsr() const { return lfsr_; }
+  const std::array<Gear, kLoops>& gears() const { return gears_; }
+  const UpdateResult& last_result() const { return result_; }
+  uint64_t update_start() const { return start_; }
+  uint64_t commit_cycle() const { return commit_; }
+  uint64_t updates_started() const { return updates_started_; }
+
+ private:
+  enum class Phase { kIdle, kStarting, kComputed, kCommitting };
+  static constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
+
+  struct Health {
+    bool learned = false;
+    uint32_t reason = 0;
+    bool clamped = false;
+    uint32_t updates = 0;
+    uint32_t last_step = 0;
+  };
+
+  void clear_calibration();
+  void compute(const Inputs& inputs, CoefBank& bank);
+  void commit(uint64_t cycle);
+
+  Phase phase_ = Phase::kIdle;
+  std::array<Health, kLoops> health_{};
+  std::array<Gear, kLoops> gears_{};
+  uint16_t lfsr_ = kDitherSeed;
+  uint32_t update_count_ = 0;
+  uint32_t irq_events_ = 0;
+  UpdateResult result_;
+  LoopConfig config_;
+
+  // Cycles of the update in flight or the last one
+  uint64_t last_window_ = 0;
+  uint64_t start_ = kNever;
+  uint64_t shadow_until_ = 0;
+  uint64_t health_until_ = 0;
+  uint64_t wait_from_ = kNever;
+  uint64_t commit_ = kNever;
+  uint64_t commit_end_ = 0;
+  uint64_t updates_started_ = 0;
+};
+
+template <typename Read>
+LoopConfig LoopConfig::from_registers(Read read) {
+  auto bits = [](uint32_t value, int lsb, int width) {
+    return (value >> lsb) & ((1u << width) - 1u);
+  };
+  const uint32_t step_regs[kLoops] = {TIC_REG_OFFSET_STEP, TIC_REG_GAIN_STEP, TIC_REG_SKEW_STEP};
+  const uint32_t max_regs[kLoops] = {TIC_REG_OFFSET_STEP_MAX, TIC_REG_GAIN_STEP_MAX,
+                                     TIC_REG_SKEW_STEP_MAX};
+  LoopConfig config;
+  config.loop_enable = bits(read(TIC_REG_UPDATE_CFG), TIC_UPDATE_CFG_LOOP_ENABLE_LSB, kLoops);
+  for (int loop = 0; loop < kLoops; ++loop) {
+    const uint32_t step = read(step_regs[loop]);
+    config.step[loop].shift_start = bits(step, TIC_STEP_SHIFT_START_LSB, 5);
+    config.step[loop].shift_final = bits(step, TIC_STEP_SHIFT_FINAL_LSB, 5);
+    config.step[loop].gear_updates = bits(step, TIC_STEP_GEAR_UPDATES_LSB, 8);
+    config.step[loop].leak_shift = bits(step, TIC_STEP_LEAK_SHIFT_LSB, 5);
+    config.step[loop].step_max = bits(read(max_regs[loop]), 0, 16);
+  }
+  config.power_floor = bits(read(TIC_REG_POWER_FLOOR), 0, 24);
+  config.clip_shift = bits(read(TIC_REG_CLIP_CFG), 0, 5);
+  const uint32_t freeze = read(TIC_REG_FREEZE_CFG);
+  config.spread_shift = bits(freeze, TIC_FREEZE_SPREAD_SHIFT_LSB, 5);
+  config.nyquist_shift = bits(freeze, TIC_FREEZE_NYQUIST_SHIFT_LSB, 5);
+  config.dc_shift = bits(freeze, TIC_FREEZE_DC_SHIFT_LSB, 5);
+  config.conc_shift = bits(freeze, TIC_FREEZE_CONC_SHIFT_LSB, 5);
+  return config;
+}
+
+}  // namespace tic
+
+#endif  // TIC_LOOP_MODEL_H
