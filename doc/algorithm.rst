@@ -216,8 +216,9 @@ STATUS.UPDATE_BUSY is high from cycle n_last + 48 up to and including cycle
 a+4, and the mode in force does not change in that time. UPDATE_COUNT
 increments, the HEALTH fields and GEAR take the results of the update, and
 IRQ_STATUS.UPDATE_DONE is set at the end of cycle a.
-WINDOW_COUNT shows the windows of the accumulation in progress and holds N
-while the update is busy. A soft reset during the update discards it.
+WINDOW_COUNT shows the windows of the accumulation in progress. It holds N
+from the end of the accumulation until the next one starts in cycle a, and
+reads zero from cycle a+1. A soft reset during the update discards it.
 
 An update always commits, even when all three loops are frozen.
 LOG_WINDOWS and QUAL_LEVEL are taken when an accumulation starts, and every

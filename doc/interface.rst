@@ -313,7 +313,11 @@ the new values from cycle a+2 and ACTIVE_SKEW from cycle a+5.
 
 The loop's own commits in TRACK follow the same timing, with the commit
 counted from the cycle in which the loop's commit request takes effect (see
-the calibration algorithm).
+the calibration algorithm). For a loop commit the window also covers cycle a
+itself, because no transfer of the host marks that cycle: a write to a
+SHADOW register, CMD or MODE_REQ whose access phase is in cycle a is held as
+well. Otherwise a SOFT_RESET completing in cycle a would reload the shadow
+copy before the delayed skew copy and split the commit.
 
 Shadow reload. The shadow copy is loaded from the active copy in one cycle
 when the mode in force enters or leaves FOREGROUND, on a soft reset and on a
