@@ -51,6 +51,17 @@ Units
    * - ``tic_ram_sp``
      - One-port RAM wrapper: a behavioural array in simulation, two
        ``fakeram_32x46`` macros in synthesis
+   * - ``tic_clock_gate``
+     - Clock gate wrapper: the platform's integrated clock gate in
+       synthesis, a latch and an AND gate otherwise
+   * - ``tic_ripple_add``, ``tic_full_adder``
+     - Ripple-carry adder of the calibration side, one full adder module per
+       bit
+   * - ``tic_carry_chain``, ``tic_majority``
+     - Carry out of an add, one majority module per bit, used as a
+       comparator
+   * - ``tic_array_multiplier``
+     - The shared 14 x 14 signed multiplier, a Baugh-Wooley array
 
 Units talk through SystemVerilog interfaces: ``tic_apb_if`` (top to register
 block), ``tic_host_if`` (register block to sequencer), ``tic_bank_if``
@@ -284,3 +295,59 @@ elaboration check it is a behavioural array. Synthesis defines
 words of 92 bits, 16 used), which ``make lint`` also checks against the
 platform's model of the macro. Note that the platform model ORs the write
 data into the stored word, so it does not serve for simulation.
+
+Arithmetic and clock gates
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The calibration side is built for area, since the requirements give all of
+it, loop engine included, less than 10,000 cells.
+
+Wide adds are ripple-carry chains of ``tic_full_adder`` modules
+(``tic_ripple_add``), and comparisons against a register are chains of
+``tic_majority`` modules (``tic_carry_chain``). This covers the lane sums, the
+two adds before the lane RAM, the concentration detector's sums and squarer,
+the level saturation and the hold-off comparisons. The flow keeps every
+module, so each full adder maps to three cells and each majority to one. The
+flow's mapper works for speed: it rebuilds a chain written as one block of
+logic into carry lookahead of about twice the cells, and it turns a plain
+``a + b`` into a Kogge-Stone adder of about three times the cells. Note that
+the saving depends on the flow keeping the small modules. Counters of up to
+19 bits stay as plain logic, where the difference is small. The longest
+chain is the 41-bit add of R before the lane RAM, about 41 majority delays,
+which leaves about 370 ps of setup slack at the slow corner before
+placement.
+
+Registers that load seldom sit behind ``tic_clock_gate`` instead of a hold
+multiplexer per bit. These are the capture register (lanes 0 to 15 at the
+capture, lane 16 a cycle later), the lane sums and C, the capture LFSR, the
+level and N taken at a start, the concentration detector's block sum,
+average, sums and squarer, the multiplier operands and the lane RAM read
+register. A register of this kind that has a reset or restart value takes it
+through its data path. Its gate is open while ``rst_n`` is low and at a start
+or soft reset, and the data path then selects the value, so no flop needs a
+reset gate of its own.
+
+Selects are decoded one-hot and the words ANDed and ORed together, which
+maps to fewer cells than a multiplexer tree. This is done for the three
+operand selects of the multiplier, the host's read views and the level
+saturation.
+
+The level saturation needs one carry chain per lane. For a sample s with
+sign bit x, the magnitude is taken as ``s ^ x`` on the low 12 bits, which is
+one short for a negative sample, and x goes in as the carry, so the carry out
+of ``magnitude + ~L + x`` is set exactly when ``|s| > L``. The saturated
+sample is then s, L or -L, with -L formed once for all lanes. Lane 0 of word
+n and lane 0 of word n+1 come from the same tap lane one cycle apart, so they
+share one saturator.
+
+The shared multiplier is a Baugh-Wooley array. The partial products that
+carry exactly one sign bit are inverted, each row of full adders passes its
+carries to the next, and a last ripple adder resolves the final row. The two
+correction constants of the array enter as a carry in of one at bit 14 and as
+the inversion of bit 27.
+
+The registered tap of the qualifier stays, although the tap is already a
+register output of the correction path. A capture register loaded from the
+unregistered tap in cycle n+6 would overwrite lanes 15 and 16 of a window 32
+words earlier while that window's last product still needs them, and the
+lane sums would change a cycle ahead of the schedule above.

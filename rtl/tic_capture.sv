@@ -4,9 +4,9 @@
 // cycles after each candidate the qualifier's flags decide whether its window
 // is kept, the N-th kept window closing the accumulation. When the window's
 // word reaches the registered tap we capture its sixteen samples and then
-// lane 0 of the next word, saturated at the level. A start or soft reset
-// flushes every flag in flight, since those words belong to the old
-// accumulation.
+// lane 0 of the next word, saturated at the level, each behind a clock gate.
+// A start or soft reset flushes every flag in flight, since those words
+// belong to the old accumulation.
 
 module tic_capture
   import tic_pkg::*;
@@ -31,6 +31,8 @@ module tic_capture
       WindowCountWidth'((1 << CalCfgReset.log_windows) - 1);
 
   logic restart;
+  logic lfsr_clk;
+  logic start_clk;
 
   logic [LfsrWidth-1:0] lfsr;
   logic [LfsrWidth-1:0] lfsr_next;
@@ -42,7 +44,9 @@ module tic_capture
 
   logic [TapWidth-1:0] level;
   logic [TapWidth-1:0] level_next;
+  logic [TapWidth-1:0] level_negative;
   logic [WindowCountWidth-1:0] last_index;
+  logic [WindowCountWidth-1:0] last_index_next;
 
   logic [DecisionDelay-1:0] open_pipe;
   logic [DecisionDelay-1:0] candidate_pipe;
@@ -59,6 +63,12 @@ module tic_capture
   logic [CaptureDelay-1:0] first_pipe;
   logic [CaptureDelay-1:0] last_pipe;
   logic capture_word;
+  logic [TapWidth-2:0] level_inverted;
+  logic [NumLanes-1:0][TapWidth-1:0] saturated;
+  logic lanes_clk;
+  logic guard_clk;
+  logic [NumLanes-1:0][TapWidth-1:0] captured_lanes;
+  logic [TapWidth-1:0] captured_guard;
   logic clip_held;
 
   // Five LFSR steps, b = s[22] ^ s[17] shifted in at the bottom
@@ -71,11 +81,17 @@ module tic_capture
     return next;
   endfunction
 
-  function automatic logic [TapWidth-1:0] saturate(input logic [TapWidth-1:0] sample,
-                                                   input logic [TapWidth-1:0] limit);
-    if (signed'(sample) > signed'(limit)) return limit;
-    if (signed'(sample) < -signed'(limit)) return -limit;
-    return sample;
+  // Ripple-carry increment, far smaller than the prefix adder of a + 1
+  function automatic logic [WindowCountWidth-1:0] increment(
+      input logic [WindowCountWidth-1:0] value);
+    logic [WindowCountWidth-1:0] sum;
+    logic carry;
+    carry = 1'b1;
+    for (int bit_index = 0; bit_index < WindowCountWidth; bit_index++) begin
+      sum[bit_index] = value[bit_index] ^ carry;
+      carry = value[bit_index] & carry;
+    end
+    return sum;
   endfunction
 
   assign restart   = ctrl.acc_start || ctrl.soft_reset;
@@ -85,10 +101,16 @@ module tic_capture
   assign word_open = open && ctrl.track;
   assign candidate = word_open && gap == '0;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.soft_reset) lfsr <= LfsrSeed;
-    else if (candidate) lfsr <= lfsr_next;
-  end
+  // The LFSR and the values taken at a start sit behind clock gates and are
+  // reset through the data path, which the gates let through while rst_n is
+  // low
+  tic_clock_gate u_lfsr_gate (
+      .clk(clk),
+      .enable(!rst_n || ctrl.soft_reset || candidate),
+      .gated_clk(lfsr_clk)
+  );
+
+  always_ff @(posedge lfsr_clk) lfsr <= !rst_n || ctrl.soft_reset ? LfsrSeed : lfsr_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -116,14 +138,21 @@ module tic_capture
   // LOG_WINDOWS and QUAL_LEVEL are taken when the accumulation starts
   assign level_next = qual_level[QualLevelWidth-1] ? LevelMax : {qual_level, 1'b0};
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      level <= LevelReset;
-      last_index <= LastIndexReset;
-    end else if (ctrl.acc_start) begin
-      level <= level_next;
-      last_index <= (WindowCountWidth'(1) << log_windows) - 1'b1;
+  always_comb begin
+    for (int bit_index = 0; bit_index < WindowCountWidth; bit_index++) begin
+      last_index_next[bit_index] = bit_index < int'(log_windows);
     end
+  end
+
+  tic_clock_gate u_start_gate (
+      .clk(clk),
+      .enable(!rst_n || ctrl.acc_start),
+      .gated_clk(start_clk)
+  );
+
+  always_ff @(posedge start_clk) begin
+    level <= rst_n ? level_next : LevelReset;
+    last_index <= rst_n ? last_index_next : LastIndexReset;
   end
 
   // Decision in cycle n+3
@@ -148,7 +177,7 @@ module tic_capture
       kept_total <= '0;
       ended <= 1'b0;
     end else if (kept) begin
-      kept_total <= kept_total + 1'b1;
+      kept_total <= increment(kept_total);
       if (kept_last) ended <= 1'b1;
     end
   end
@@ -171,15 +200,61 @@ module tic_capture
   assign word.counted = counted_pipe[CaptureDelay-1];
   assign capture_word = kept_pipe[CaptureDelay-1];
 
-  // Capture register: word n in cycle n+7, lane 0 of word n+1 in cycle n+8
-  always_ff @(posedge clk) begin
-    if (capture_word) begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        window.sample[lane] <= saturate(word.sample[lane], level);
-      end
+  // -level as ~level + 1, one ripple chain for all saturators
+  always_comb begin
+    logic carry;
+    carry = 1'b1;
+    for (int bit_index = 0; bit_index < TapWidth; bit_index++) begin
+      level_negative[bit_index] = ~level[bit_index] ^ carry;
+      carry = ~level[bit_index] & carry;
     end
-    if (window.start) window.sample[NumLanes] <= saturate(word.sample[0], level);
   end
+
+  // Level saturation. The magnitude of a negative sample is taken as its
+  // complement, which is one short, and the sign goes in as the carry, so
+  // the chain's carry out says |sample| > level.
+  assign level_inverted = ~level[TapWidth-2:0];
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_saturate
+    logic negative;
+    logic [TapWidth-2:0] magnitude;
+    logic over;
+
+    assign negative  = word.sample[lane][TapWidth-1];
+    assign magnitude = word.sample[lane][TapWidth-2:0] ^ {(TapWidth - 1) {negative}};
+
+    tic_carry_chain #(
+        .Width(TapWidth - 1)
+    ) u_compare (
+        .a(magnitude),
+        .b(level_inverted),
+        .carry_in(negative),
+        .carry_out(over)
+    );
+
+    // One AND-OR per bit, which maps smaller than the two muxes
+    assign saturated[lane] = ({TapWidth{!over}} & word.sample[lane]) |
+        ({TapWidth{over && negative}} & level_negative) | ({TapWidth{over && !negative}} & level);
+  end
+
+  // Capture register: word n in cycle n+7, lane 0 of word n+1 in cycle n+8
+  tic_clock_gate u_lanes_gate (
+      .clk(clk),
+      .enable(capture_word),
+      .gated_clk(lanes_clk)
+  );
+
+  tic_clock_gate u_guard_gate (
+      .clk(clk),
+      .enable(window.start),
+      .gated_clk(guard_clk)
+  );
+
+  // Lane 0 of word n+1 reuses the saturator of lane 0
+  always_ff @(posedge lanes_clk) captured_lanes <= saturated;
+  always_ff @(posedge guard_clk) captured_guard <= saturated[0];
+
+  assign window.sample = {captured_guard, captured_lanes};
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
@@ -198,7 +273,7 @@ module tic_capture
   // Clip count, once the flag of word n+1 is in
   always_ff @(posedge clk) begin
     if (!rst_n || restart) clip_count <= '0;
-    else if (window.start && (clip_held || word.clip)) clip_count <= clip_count + 1'b1;
+    else if (window.start && (clip_held || word.clip)) clip_count <= increment(clip_count);
   end
 
 endmodule

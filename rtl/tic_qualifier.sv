@@ -5,7 +5,8 @@
 // whether word n is qualified and whether a window at n may be kept. The tap
 // is registered once, so word n meets the capture's counted flag in cycle
 // n+7. The concentration detector squares its block averages in a
-// shift-and-add squarer of its own.
+// shift-and-add squarer of its own, and its registers that load once per
+// block sit behind clock gates.
 
 module tic_qualifier
   import tic_pkg::*;
@@ -31,16 +32,19 @@ module tic_qualifier
   localparam int unsigned ConcSquareProductWidth = 2 * ConcMagnitudeWidth;
 
   logic restart;
+  logic clear;
 
   logic rx_last;
   logic rx_rise;
   logic [HoldoffWidth-1:0] rx_left;
-  logic [HoldoffWidth-1:0] rx_left_next;
-  logic [HoldoffWidth-1:0] rx_fresh;
+  logic rx_longer;
+  logic rx_running;
+  logic rx_take;
   logic rx_blocked;
   logic [HoldoffWidth-1:0] agc_left;
-  logic [HoldoffWidth-1:0] agc_left_next;
-  logic [HoldoffWidth-1:0] agc_fresh;
+  logic agc_longer;
+  logic agc_running;
+  logic agc_take;
   logic agc_blocked;
   logic good;
   logic [DecisionDelay:0] good_history;
@@ -49,24 +53,74 @@ module tic_qualifier
   logic [ConcBlockSumWidth-1:0] block_sum;
   logic [ConcBlockSumWidth-1:0] block_total;
   logic [ConcBlockWordsLog-1:0] block_words;
+  logic block_end;
   logic conc_open;
+  logic block_clk;
+  logic average_clk;
   logic [ConcAverageWidth-1:0] average;
   logic average_valid;
   logic [ConcMagnitudeWidth-1:0] magnitude;
+  logic sum_clk;
   logic square_busy;
+  logic square_done;
+  logic square_clk;
+  logic square_total_clk;
   logic [ConcMagnitudeWidth-1:0] square_multiplier;
   logic [ConcSquareProductWidth-1:0] square_multiplicand;
   logic [ConcSquareProductWidth-1:0] square_acc;
+  logic [ConcSquareProductWidth-1:0] square_acc_next;
+  logic [ConcSumWidth-1:0] conc_sum_next;
+  logic [ConcSquareWidth-1:0] conc_square_next;
+  logic [4:0] unused_carry;
+
+  // value + carry_in
+  function automatic logic [ConcMagnitudeWidth-1:0] increment(
+      input logic [ConcMagnitudeWidth-1:0] value, input logic carry_in);
+    logic [ConcMagnitudeWidth-1:0] sum;
+    logic carry;
+    carry = carry_in;
+    for (int bit_index = 0; bit_index < ConcMagnitudeWidth; bit_index++) begin
+      sum[bit_index] = value[bit_index] ^ carry;
+      carry = value[bit_index] & carry;
+    end
+    return sum;
+  endfunction
+
+  // value - 1, or value when step is low
+  function automatic logic [HoldoffWidth-1:0] decrement(input logic [HoldoffWidth-1:0] value,
+                                                        input logic step);
+    logic [HoldoffWidth-1:0] result;
+    logic borrow;
+    borrow = step;
+    for (int bit_index = 0; bit_index < HoldoffWidth; bit_index++) begin
+      result[bit_index] = value[bit_index] ^ borrow;
+      borrow = ~value[bit_index] & borrow;
+    end
+    return result;
+  endfunction
 
   assign restart = ctrl.acc_start || ctrl.soft_reset;
+  assign clear = !rst_n || restart;
 
   // Receive hold-off. A hold-off runs for the words r .. r+H-1 after a
   // rising edge in cycle r, with H taken at the edge, and overlapping
   // hold-offs merge. A soft reset makes rx_window count as low in its cycle.
+  // The counter then holds the words left after this one, and a new H-1
+  // wins over the running count-1 exactly when H > max(count, 1).
   assign rx_rise = rx_window && !rx_last;
-  assign rx_fresh = rx_holdoff - HoldoffWidth'(rx_holdoff != '0);
-  assign rx_left_next = rx_left - HoldoffWidth'(rx_left != '0);
-  assign rx_blocked = rx_left != '0 || (rx_rise && rx_holdoff != '0);
+  assign rx_running = rx_left != '0;
+  assign rx_take = rx_rise && rx_longer && |rx_holdoff[HoldoffWidth-1:1];
+
+  tic_carry_chain #(
+      .Width(HoldoffWidth)
+  ) u_rx_compare (
+      .a(rx_holdoff),
+      .b(~rx_left),
+      .carry_in(1'b0),
+      .carry_out(rx_longer)
+  );
+
+  assign rx_blocked = rx_running || (rx_rise && rx_holdoff != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -74,20 +128,28 @@ module tic_qualifier
       rx_left <= '0;
     end else begin
       rx_last <= rx_window && !ctrl.soft_reset;
-      if (rx_rise && rx_fresh > rx_left_next) rx_left <= rx_fresh;
-      else rx_left <= rx_left_next;
+      rx_left <= decrement(rx_take ? rx_holdoff : rx_left, rx_take || rx_running);
     end
   end
 
   // AGC hold-off, same rule from the strobe
-  assign agc_fresh = agc_holdoff - HoldoffWidth'(agc_holdoff != '0);
-  assign agc_left_next = agc_left - HoldoffWidth'(agc_left != '0);
-  assign agc_blocked = agc_left != '0 || (agc_step && agc_holdoff != '0);
+  assign agc_running = agc_left != '0;
+  assign agc_take = agc_step && agc_longer && |agc_holdoff[HoldoffWidth-1:1];
+
+  tic_carry_chain #(
+      .Width(HoldoffWidth)
+  ) u_agc_compare (
+      .a(agc_holdoff),
+      .b(~agc_left),
+      .carry_in(1'b0),
+      .carry_out(agc_longer)
+  );
+
+  assign agc_blocked = agc_running || (agc_step && agc_holdoff != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) agc_left <= '0;
-    else if (agc_step && agc_fresh > agc_left_next) agc_left <= agc_fresh;
-    else agc_left <= agc_left_next;
+    else agc_left <= decrement(agc_take ? agc_holdoff : agc_left, agc_take || agc_running);
   end
 
   // Good words and their history
@@ -113,67 +175,146 @@ module tic_qualifier
   end
 
   // Concentration detector: block sums over the first 2^16 counted words
-  assign conc_diff = ConcDiffWidth'(signed'(word.sample[0])) -
-      ConcDiffWidth'(signed'(word.sample[1]));
-  assign block_total = block_sum + ConcBlockSumWidth'(signed'(conc_diff));
+  tic_ripple_add #(
+      .Width(ConcDiffWidth)
+  ) u_diff (
+      .a(ConcDiffWidth'(signed'(word.sample[0]))),
+      .b(~ConcDiffWidth'(signed'(word.sample[1]))),
+      .carry_in(1'b1),
+      .sum(conc_diff),
+      .carry_out(unused_carry[0])
+  );
+
+  tic_ripple_add #(
+      .Width(ConcBlockSumWidth)
+  ) u_block_add (
+      .a(block_sum),
+      .b(ConcBlockSumWidth'(signed'(conc_diff))),
+      .carry_in(1'b0),
+      .sum(block_total),
+      .carry_out(unused_carry[1])
+  );
+
+  assign block_end = block_words == '1;
   assign conc_open = !conc_blocks[ConcBlocksLog];
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
-      block_sum <= '0;
-      block_words <= '0;
-      conc_blocks <= '0;
+      block_words   <= '0;
+      conc_blocks   <= '0;
       average_valid <= 1'b0;
     end else begin
       average_valid <= 1'b0;
       if (word.counted && conc_open) begin
         block_words <= block_words + 1'b1;
-        if (block_words == '1) begin
-          block_sum <= '0;
-          conc_blocks <= conc_blocks + 1'b1;
+        if (block_end) begin
+          conc_blocks   <= ConcBlockWidth'(increment(ConcMagnitudeWidth'(conc_blocks), 1'b1));
           average_valid <= 1'b1;
-        end else begin
-          block_sum <= block_total;
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (word.counted && block_words == '1) begin
-      average <= ConcAverageWidth'(signed'(block_total) >>> ConcAverageShift);
-    end
+  tic_clock_gate u_block_gate (
+      .clk(clk),
+      .enable(clear || (word.counted && conc_open)),
+      .gated_clk(block_clk)
+  );
+
+  always_ff @(posedge block_clk) begin
+    block_sum <= clear || block_end ? '0 : block_total;
+  end
+
+  tic_clock_gate u_average_gate (
+      .clk(clk),
+      .enable(word.counted && block_end),
+      .gated_clk(average_clk)
+  );
+
+  always_ff @(posedge average_clk) begin
+    average <= ConcAverageWidth'(signed'(block_total) >>> ConcAverageShift);
   end
 
   // Block sum and square. Blocks end at least 64 cycles apart, and the
   // squarer takes one cycle per magnitude bit.
-  assign magnitude = average[ConcAverageWidth-1] ? ConcMagnitudeWidth'(-average) :
-      ConcMagnitudeWidth'(average);
+  assign magnitude = increment(
+      ConcMagnitudeWidth'(average ^ {ConcAverageWidth{average[ConcAverageWidth-1]}}),
+      average[ConcAverageWidth-1]
+  );
+  assign square_done = square_multiplier == '0;
+
+  tic_clock_gate u_sum_gate (
+      .clk(clk),
+      .enable(clear || average_valid),
+      .gated_clk(sum_clk)
+  );
+
+  tic_ripple_add #(
+      .Width(ConcSumWidth)
+  ) u_sum_add (
+      .a(conc_sum),
+      .b(ConcSumWidth'(signed'(average))),
+      .carry_in(1'b0),
+      .sum(conc_sum_next),
+      .carry_out(unused_carry[2])
+  );
+
+  always_ff @(posedge sum_clk) conc_sum <= clear ? '0 : conc_sum_next;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || restart) begin
-      conc_sum <= '0;
-      conc_square <= '0;
-      square_busy <= 1'b0;
+    if (!rst_n || restart) square_busy <= 1'b0;
+    else if (average_valid) square_busy <= 1'b1;
+    else if (square_done) square_busy <= 1'b0;
+  end
+
+  tic_ripple_add #(
+      .Width(ConcSquareProductWidth)
+  ) u_square_add (
+      .a(square_acc),
+      .b(square_multiplicand),
+      .carry_in(1'b0),
+      .sum(square_acc_next),
+      .carry_out(unused_carry[3])
+  );
+
+  tic_clock_gate u_square_gate (
+      .clk(clk),
+      .enable(clear || average_valid || (square_busy && !square_done)),
+      .gated_clk(square_clk)
+  );
+
+  always_ff @(posedge square_clk) begin
+    if (clear) begin
       square_multiplier <= '0;
       square_multiplicand <= '0;
       square_acc <= '0;
     end else if (average_valid) begin
-      conc_sum <= conc_sum + ConcSumWidth'(signed'(average));
-      square_busy <= 1'b1;
       square_multiplier <= magnitude;
       square_multiplicand <= ConcSquareProductWidth'(magnitude);
       square_acc <= '0;
-    end else if (square_busy) begin
-      if (square_multiplier == '0) begin
-        conc_square <= conc_square + ConcSquareWidth'(square_acc);
-        square_busy <= 1'b0;
-      end else begin
-        if (square_multiplier[0]) square_acc <= square_acc + square_multiplicand;
-        square_multiplier   <= square_multiplier >> 1;
-        square_multiplicand <= square_multiplicand << 1;
-      end
+    end else begin
+      if (square_multiplier[0]) square_acc <= square_acc_next;
+      square_multiplier   <= square_multiplier >> 1;
+      square_multiplicand <= square_multiplicand << 1;
     end
   end
+
+  tic_clock_gate u_square_total_gate (
+      .clk(clk),
+      .enable(clear || (square_busy && square_done)),
+      .gated_clk(square_total_clk)
+  );
+
+  tic_ripple_add #(
+      .Width(ConcSquareWidth)
+  ) u_square_total_add (
+      .a(conc_square),
+      .b(ConcSquareWidth'(square_acc)),
+      .carry_in(1'b0),
+      .sum(conc_square_next),
+      .carry_out(unused_carry[4])
+  );
+
+  always_ff @(posedge square_total_clk) conc_square <= clear ? '0 : conc_square_next;
 
 endmodule

@@ -15,6 +15,11 @@ rtl/tic_skew_diff.sv
 rtl/tic_skew_mac.sv
 rtl/tic_datapath.sv
 rtl/tic_clock_gate.sv
+rtl/tic_full_adder.sv
+rtl/tic_majority.sv
+rtl/tic_carry_chain.sv
+rtl/tic_ripple_add.sv
+rtl/tic_array_multiplier.sv
 rtl/tic_coef_bank.sv
 rtl/tic_crc.sv
 rtl/tic_regs.sv

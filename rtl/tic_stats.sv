@@ -32,7 +32,6 @@ module tic_stats
   localparam int unsigned SlotWidth = $clog2(WindowProducts);
   localparam int unsigned RamLeadCycles = 2;
   localparam int unsigned WordSelWidth = $clog2(StatPairWords);
-  localparam int unsigned HighPowerBits = PowerSumWidth - ApbDataWidth;
 
   // Fields of a lane RAM word in the statistics window
   typedef enum logic [WordSelWidth-1:0] {
@@ -49,16 +48,17 @@ module tic_stats
   logic [SlotWidth-1:0] mul_step;
   logic mul_busy;
   logic [SlotWidth-1:0] mul_index;
-  logic [LaneIdxWidth-1:0] lane_even;
-  logic [LaneIdxWidth-1:0] lane_odd;
+  logic [SlotWidth-3:0] group;
   logic [TapWidth-1:0] sample_even;
   logic [TapWidth-1:0] sample_odd;
   logic [TapWidth-1:0] sample_next;
   logic [TapWidth-1:0] operand_a;
   logic [TapWidth-1:0] operand_b;
   logic loop_mul;
-  logic signed [MulWidth-1:0] mul_a;
-  logic signed [MulWidth-1:0] mul_b;
+  logic operand_clk;
+  logic [MulWidth-1:0] mul_a;
+  logic [MulWidth-1:0] mul_b;
+  logic [ProductWidth-1:0] mul_result;
   logic signed [ProductWidth-1:0] product;
   logic signed [ProductWidth-1:0] product_delay[RamLeadCycles];
 
@@ -80,9 +80,11 @@ module tic_stats
   logic engine_port;
   logic [LaneIdxWidth-1:0] engine_lane;
   logic engine_read_done;
+  logic read_clk;
   lane_stat_t read_sums;
   lane_stat_t old_sums;
   lane_stat_t new_sums;
+  logic [1:0] unused_carry;
   logic window_done;
   logic ram_valid;
   logic accumulation_done;
@@ -104,6 +106,13 @@ module tic_stats
   logic [ApbDataWidth-1:0] ram_view;
   logic [ApbDataWidth-1:0] register_view;
 
+  // Selects are decoded one-hot and the words ORed together, which maps to
+  // fewer cells than the equivalent mux trees
+  function automatic logic [ApbDataWidth-1:0] pick(input logic select,
+                                                   input logic [ApbDataWidth-1:0] word);
+    return {ApbDataWidth{select}} & word;
+  endfunction
+
   assign restart   = ctrl.acc_start || ctrl.soft_reset;
 
   // Multiplier phase: product index i is selected in cycle T+i
@@ -121,11 +130,18 @@ module tic_stats
   end
 
   // Operands of product i: lanes 2g and 2g+1, squares first, then pairs
-  assign lane_even = {mul_index[SlotWidth-1:2], 1'b0};
-  assign lane_odd = {mul_index[SlotWidth-1:2], 1'b1};
-  assign sample_even = window.sample[lane_even];
-  assign sample_odd = window.sample[lane_odd];
-  assign sample_next = window.sample[{1'b0, lane_odd}+1'b1];
+  assign group = mul_index[SlotWidth-1:2];
+
+  always_comb begin
+    sample_even = '0;
+    sample_odd  = '0;
+    sample_next = '0;
+    for (int g = 0; g < NumLanes / 2; g++) begin
+      sample_even |= {TapWidth{group == g[SlotWidth-3:0]}} & window.sample[2*g];
+      sample_odd |= {TapWidth{group == g[SlotWidth-3:0]}} & window.sample[2*g+1];
+      sample_next |= {TapWidth{group == g[SlotWidth-3:0]}} & window.sample[2*g+2];
+    end
+  end
 
   always_comb begin
     unique case (mul_index[1:0])
@@ -151,15 +167,27 @@ module tic_stats
   // Shared multiplier, lent to the loop while no window is in flight
   assign loop_mul = loop.done && loop.mul_valid;
 
+  tic_clock_gate u_operand_gate (
+      .clk(clk),
+      .enable(loop_mul || mul_busy),
+      .gated_clk(operand_clk)
+  );
+
+  always_ff @(posedge operand_clk) begin
+    mul_a <= loop_mul ? loop.mul_a : MulWidth'(signed'(operand_a));
+    mul_b <= loop_mul ? loop.mul_b : MulWidth'(signed'(operand_b));
+  end
+
+  tic_array_multiplier #(
+      .Width(MulWidth)
+  ) u_multiplier (
+      .a(mul_a),
+      .b(mul_b),
+      .product(mul_result)
+  );
+
   always_ff @(posedge clk) begin
-    if (loop_mul) begin
-      mul_a <= loop.mul_a;
-      mul_b <= loop.mul_b;
-    end else if (mul_busy) begin
-      mul_a <= MulWidth'(signed'(operand_a));
-      mul_b <= MulWidth'(signed'(operand_b));
-    end
-    product <= mul_a * mul_b;
+    product <= mul_result;
     product_delay[0] <= product;
     product_delay[1] <= product_delay[0];
   end
@@ -211,14 +239,36 @@ module tic_stats
     else engine_read_done <= engine_read;
   end
 
-  always_ff @(posedge clk) begin
-    if (engine_read_done) read_sums <= ram_rdata;
-  end
+  tic_clock_gate u_read_gate (
+      .clk(clk),
+      .enable(engine_read_done),
+      .gated_clk(read_clk)
+  );
+
+  always_ff @(posedge read_clk) read_sums <= ram_rdata;
 
   // In a write slot the square is two products old and the pair product new
   assign old_sums = slot_first ? '0 : read_sums;
-  assign new_sums.power = old_sums.power + PowerSumWidth'(unsigned'(product_delay[1]));
-  assign new_sums.pair = old_sums.pair + PairSumWidth'(product);
+
+  tic_ripple_add #(
+      .Width(PowerSumWidth)
+  ) u_power_add (
+      .a(old_sums.power),
+      .b(PowerSumWidth'(unsigned'(product_delay[1]))),
+      .carry_in(1'b0),
+      .sum(new_sums.power),
+      .carry_out(unused_carry[0])
+  );
+
+  tic_ripple_add #(
+      .Width(PairSumWidth)
+  ) u_pair_add (
+      .a(old_sums.pair),
+      .b(PairSumWidth'(product)),
+      .carry_in(1'b0),
+      .sum(new_sums.pair),
+      .carry_out(unused_carry[1])
+  );
 
   // Windows written and end of accumulation
   always_ff @(posedge clk) begin
@@ -286,39 +336,50 @@ module tic_stats
   end
 
   always_comb begin
-    ram_view = '0;
-    if (host_valid) begin
-      unique case (host_word)
-        WordPowerLow:  ram_view = ram_rdata.power[ApbDataWidth-1:0];
-        WordPowerHigh: ram_view[HighPowerBits-1:0] = ram_rdata.power[PowerSumWidth-1:ApbDataWidth];
-        WordPairLow:   ram_view = ram_rdata.pair[ApbDataWidth-1:0];
-        WordPairHigh: begin
-          ram_view = ApbDataWidth'(signed'(ram_rdata.pair[PairSumWidth-1:ApbDataWidth]));
-        end
-      endcase
-    end
+    ram_view = pick(host_valid && host_word == WordPowerLow, ram_rdata.power[ApbDataWidth-1:0]);
+    ram_view |= pick(
+        host_valid && host_word == WordPowerHigh,
+        ApbDataWidth'(ram_rdata.power[PowerSumWidth-1:ApbDataWidth])
+    );
+    ram_view |= pick(host_valid && host_word == WordPairLow, ram_rdata.pair[ApbDataWidth-1:0]);
+    ram_view |= pick(
+        host_valid && host_word == WordPairHigh,
+        ApbDataWidth'(signed'(ram_rdata.pair[PairSumWidth-1:ApbDataWidth]))
+    );
   end
 
+  // The register view is only read with its ack, so the lane RAM indices
+  // are left out
   always_comb begin
     register_view = '0;
-    if (stat_rd.index < StatIndexWidth'(StatIndexCount)) begin
-      register_view = ApbDataWidth'(signed'(lane_sum[stat_rd.index[LaneIdxWidth-1:0]]));
-    end else begin
-      case (int'(stat_rd.index))
-        StatIndexCount: register_view = ApbDataWidth'(word_count);
-        StatIndexClip: register_view = ApbDataWidth'(clip_count);
-        StatIndexConcBlocks: register_view = ApbDataWidth'(conc_blocks);
-        StatIndexConcSum: register_view = ApbDataWidth'(signed'(conc_sum));
-        StatIndexConcSquareLow: register_view = conc_square[ApbDataWidth-1:0];
-        StatIndexConcSquareHigh: begin
-          register_view = ApbDataWidth'(conc_square[ConcSquareWidth-1:ApbDataWidth]);
-        end
-        default: register_view = '0;
-      endcase
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      register_view |= pick(
+          stat_rd.index == StatIndexWidth'(StatIndexLaneSum + lane),
+          ApbDataWidth'(signed'(lane_sum[lane]))
+      );
     end
+    register_view |= pick(
+        stat_rd.index == StatIndexWidth'(StatIndexCount), ApbDataWidth'(word_count)
+    );
+    register_view |= pick(
+        stat_rd.index == StatIndexWidth'(StatIndexClip), ApbDataWidth'(clip_count)
+    );
+    register_view |= pick(
+        stat_rd.index == StatIndexWidth'(StatIndexConcBlocks), ApbDataWidth'(conc_blocks)
+    );
+    register_view |= pick(
+        stat_rd.index == StatIndexWidth'(StatIndexConcSum), ApbDataWidth'(signed'(conc_sum))
+    );
+    register_view |= pick(
+        stat_rd.index == StatIndexWidth'(StatIndexConcSquareLow), conc_square[ApbDataWidth-1:0]
+    );
+    register_view |= pick(
+        stat_rd.index == StatIndexWidth'(StatIndexConcSquareHigh),
+        ApbDataWidth'(conc_square[ConcSquareWidth-1:ApbDataWidth])
+    );
   end
 
   assign stat_rd.ack   = host_issued || (stat_rd.req && !host_ram_index);
-  assign stat_rd.rdata = host_issued ? ram_view : register_view;
+  assign stat_rd.rdata = pick(host_issued, ram_view) | pick(!host_issued, register_view);
 
 endmodule

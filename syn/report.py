@@ -39,6 +39,10 @@ def read_stat(path, top):
                 children[module].append((fields[2], int(fields[0])))
             elif not fields:
                 in_submodules = False
+    # Yosys prints no cell line for a module that only instantiates others
+    for name, instances in children.items():
+        if name not in local and instances:
+            local[name] = 0
     if top not in local:
         fail(f"no statistics for {top} in {path}")
     if hierarchy_total is None:
