@@ -221,6 +221,15 @@ of them can fire.
      - A tone driven into the clip codes for one or two accumulations: all
        loops frozen with REASON 4, coefficients and gears held, the update
        still counted, then a clean accumulation in which all loops learn
+   * - ``loop_commit_cycle``
+     - Writes whose access phase is in cycle a of a loop commit, one per
+       update: a SHADOW write in a commit that the snapshot lock delays
+       (held, then refused), a SOFT_RESET, and a MODE_REQ to FREEZE, BYPASS
+       or FOREGROUND. Each completes in a+5, and the active bank then holds
+       all 48 values of the model's update. After the SOFT_RESET the shadow
+       bank holds them too and UPDATE_COUNT reads 0. Before these,
+       WINDOW_COUNT reads N when taken in cycle a and 0 from a+1 (one seed
+       reads it in a and a+3, the other in a-2 and a+1)
 
 Unit testbenches
 ----------------

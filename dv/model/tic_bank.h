@@ -87,8 +87,11 @@ class Sequencer {
   bool snapshot_in_flight() const { return snap_phase_ != 0; }
   int snapshot_age() const { return snap_abandoned_ ? 0 : snap_phase_; }
 
-  // Host writes to SHADOW, CMD and MODE_REQ wait while this is set
-  bool writes_held() const { return commit_busy() || restore_busy(); }
+  // Host writes to SHADOW, CMD and MODE_REQ wait while this is set. A loop
+  // commit holds them in its own cycle a too, which COMMIT_BUSY does not show.
+  bool writes_held() const {
+    return commit_busy() || restore_busy() || loop_commit_due_;
+  }
 
   // Coefficient reads and byte-merged SHADOW writes wait while a CRC walk
   // holds the read port
@@ -100,6 +103,10 @@ class Sequencer {
   // One clock edge, with the request of the transfer completing in this
   // cycle. The mode in force does not change while a loop update is busy.
   Events clock(const Request& request, CoefBank& bank, bool update_busy);
+
+  // The loop's commit takes effect in the current cycle, known before its
+  // edge
+  void set_loop_commit_due(bool due) { loop_commit_due_ = due; }
 
   // The loop's commit takes effect in this cycle, as a COMMIT would
   void start_loop_commit() { commit_phase_ = 1; }
@@ -131,6 +138,7 @@ class Sequencer {
   uint32_t snap_crc_acc_ = 0;
   bool release_pending_ = false;
   bool soft_reset_pending_ = false;
+  bool loop_commit_due_ = false;
 
   bool restore_matches() const;
   bool restore_walking() const;

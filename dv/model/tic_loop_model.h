@@ -178,6 +178,14 @@ class LoopEngine {
   // commit takes effect in this cycle, so the bank's commit window follows.
   bool clock(uint64_t cycle, const Inputs& inputs, CoefBank& bank);
 
+  // Whether clock() will return true for the current cycle `cycle`, from
+  // the state before its edge
+  bool commit_due(uint64_t cycle, const Statistics& statistics, bool snap_lock,
+                  bool soft_reset) const {
+    return phase_ == Phase::kComputed && !soft_reset &&
+           statistics.loop_commit_due(cycle, snap_lock);
+  }
+
   // Registers as they read in the current cycle
   bool busy() const { return phase_ != Phase::kIdle; }
   uint32_t health(int loop) const;

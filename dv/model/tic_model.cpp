@@ -121,6 +121,15 @@ struct Model::State {
     calibration.update_busy = loop.busy();
     calibration.window_count = statistics.window_count();
   }
+
+  // The loop's commit is known before the edge of its cycle. The word taken
+  // in at that edge can only end an accumulation, whose commit is 1024
+  // cycles on.
+  void show_loop_commit() {
+    sequencer.set_loop_commit_due(
+        loop.commit_due(cycle, statistics, sequencer.snap_lock(),
+                        sequencer.soft_reset_pending()));
+  }
 };
 
 Model::Model() : state_(std::make_unique<State>()) { state_->reset(); }
@@ -209,6 +218,7 @@ void Model::tick() {
   s.calibration.irq_events = s.loop.irq_events();
   s.registers.clock(access, events, s.calibration);
   s.show_calibration();
+  s.show_loop_commit();
 }
 
 int32_t Model::active(CoefKind kind, int lane) const {

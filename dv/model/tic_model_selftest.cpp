@@ -1154,12 +1154,12 @@ void test_update_reasons() {
 
 // One update at W = 13 on a constant word x = k - 8, so C = 2^18 and the
 // offset loop alone learns: its error is 4 (16 x + 8) and its first step at
-// SHIFT 1 is 32 x + 16 exactly. Gain and skew see too little power.
-void test_update_port_level() {
-  Bench bench;
+// SHIFT 1 is 32 x + 16 exactly. Gain and skew see too little power. Returns
+// the cycle of the last window.
+uint64_t enter_constant_update(Bench& bench) {
   Bench::Word word{};
   for (int k = 0; k < kLanes; ++k) word[k] = k - 8;
-  bench.stimulus = [&](uint64_t) { return word; };
+  bench.stimulus = [word](uint64_t) { return word; };
   bench.reset();
   bench.write(0x050, 0);
   bench.write(0x020, 13 | (7u << 8));
@@ -1175,6 +1175,21 @@ void test_update_port_level() {
     for (int step = 0; step < 5; ++step) state = tic::capture_lfsr_step(state);
     n_last += 32 + (state & 31u);
   }
+  return n_last;
+}
+
+bool offsets_stepped(Bench& bench, uint32_t base) {
+  bool stepped = true;
+  for (int k = 0; k < kLanes; ++k) {
+    stepped = stepped && bench.read(base + 4 * k).rdata ==
+                             static_cast<uint32_t>(32 * (k - 8) + 16);
+  }
+  return stepped;
+}
+
+void test_update_port_level() {
+  Bench bench;
+  const uint64_t n_last = enter_constant_update(bench);
   const uint64_t a = n_last + 1024;
 
   bench.idle(static_cast<int>(n_last + 47 - bench.now()));
@@ -1195,17 +1210,26 @@ void test_update_port_level() {
   check_equal(bench.read(0x070).rdata, 1, "UPDATE_COUNT after the commit");
   check(!bench.log.at(a + 1).irq && bench.log.at(a + 2).irq, "irq of UPDATE_DONE in a+2");
 
-  bool offsets_ok = true;
-  for (int k = 0; k < kLanes; ++k) {
-    offsets_ok = offsets_ok && bench.read(0x200 + 4 * k).rdata ==
-                                   static_cast<uint32_t>(32 * (k - 8) + 16);
-  }
-  check(offsets_ok, "offsets stepped by 32 x + 16");
+  check(offsets_stepped(bench, 0x200), "offsets stepped by 32 x + 16");
   check_equal(bench.read(0x240).rdata, 0, "gains held");
   check_equal(bench.read(0x060).rdata, 0x00F00104u, "HEALTH_OFFSET after leaving TRACK");
   check_equal(bench.read(0x064).rdata, 0x4, "HEALTH_GAIN after leaving TRACK");
   check_equal(bench.read(0x078).rdata, 0, "GEAR after one learned update");
   check_equal(bench.read(0x010).rdata, 1u << 10, "UPDATE_DONE");
+}
+
+// The same update with a SOFT_RESET whose access phase is in cycle a. It is
+// held to a+5, so its shadow reload comes after the commit and keeps it.
+void test_update_commit_cycle_hold() {
+  Bench bench;
+  const uint64_t a = enter_constant_update(bench) + 1024;
+  bench.idle(static_cast<int>(a - 1 - bench.now()));
+  const Transfer soft_reset = bench.write(kCmd, 1u << 1);
+  check_equal(static_cast<long long>(soft_reset.done), static_cast<long long>(a + 5),
+              "SOFT_RESET with its access phase in a completes in a+5");
+  check(offsets_stepped(bench, 0x200), "active offsets stepped after SOFT_RESET in a");
+  check(offsets_stepped(bench, 0x100), "shadow offsets reloaded with the stepped values");
+  check_equal(bench.read(0x070).rdata, 0, "UPDATE_COUNT cleared by the soft reset");
 }
 
 }  // namespace
@@ -1238,6 +1262,7 @@ int main() {
     test_gear_schedule();
     test_update_reasons();
     test_update_port_level();
+    test_update_commit_cycle_hold();
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;

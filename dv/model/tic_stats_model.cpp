@@ -307,8 +307,7 @@ void Statistics::clock(uint64_t cycle, const Inputs& inputs) {
 
   // The loop commit, in the first cycle from n_last + 1024 in which
   // STATUS.SNAP_LOCK reads 0
-  const bool loop_commit =
-      ended_ && cycle >= commit_cycle_ && !inputs.snap_lock;
+  const bool loop_commit = loop_commit_due(cycle, inputs.snap_lock);
   loop_committed_ = loop_commit;
   if (loop_commit) ended_ = false;
 

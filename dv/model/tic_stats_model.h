@@ -137,6 +137,12 @@ class Statistics {
   // The loop's commit took effect in the cycle of the last clock()
   bool loop_committed() const { return loop_committed_; }
 
+  // Whether the loop's commit takes effect in the current cycle `cycle`,
+  // given STATUS.SNAP_LOCK in it and no soft reset acting at its edge
+  bool loop_commit_due(uint64_t cycle, bool snap_lock) const {
+    return ended_ && cycle >= commit_cycle_ && !snap_lock;
+  }
+
   // Whether the specification fixes the value of the register at `offset`
   // in every cycle from `since` up to the current one
   bool exact(uint32_t offset, uint64_t since) const;

@@ -69,5 +69,6 @@ void test_loop_snapshot(Bench& bench);
 void test_loop_soft_reset(Bench& bench);
 void test_loop_mode_pending(Bench& bench);
 void test_loop_clip(Bench& bench);
+void test_loop_commit_cycle(Bench& bench);
 
 }  // namespace tb

@@ -39,6 +39,7 @@ const std::vector<TestEntry>& test_table() {
       {"loop_soft_reset", test_loop_soft_reset},
       {"loop_mode_pending", test_loop_mode_pending},
       {"loop_clip", test_loop_clip},
+      {"loop_commit_cycle", test_loop_commit_cycle},
   };
   return table;
 }

@@ -484,4 +484,89 @@ void test_loop_clip(Bench& bench) {
   run.report("loop_clip");
 }
 
+// Writes to SHADOW, CMD and MODE_REQ whose access phase is in the cycle a of
+// a loop commit are held until a+5, and the commit stays whole
+void test_loop_commit_cycle(Bench& bench) {
+  Env& env = bench.env;
+  Apb& apb = bench.apb;
+  Host& host = bench.host;
+  LoopRun run(bench);
+  run.start(range_edge_set(env));
+
+  // One write set up in a-1, held for a..a+4, and the model's commit in a
+  auto write_in_commit = [&](uint64_t a, uint32_t addr, uint32_t data, bool refused,
+                             const std::string& what) {
+    apb.start_at = a - 1;
+    const ApbResult result = apb.write(addr, data);
+    if (result.done != a + 5 || result.waits != 5) {
+      fail(at(env) + what + " with its access phase in a = " + std::to_string(a) +
+           " completed in " + std::to_string(result.done) + " after " +
+           std::to_string(result.waits) + " wait states, expected a+5");
+    }
+    if (result.error != refused) {
+      fail(at(env) + what + (refused ? " completed without PSLVERR" : " failed with PSLVERR"));
+    }
+    if (run.engine().commit_cycle() != a) {
+      fail(at(env) + what + ": the model committed in " +
+           std::to_string(run.engine().commit_cycle()) + ", not in a = " + std::to_string(a));
+    }
+    host.expect_bank(true, run.engine().last_result().next, what + ": active bank");
+  };
+
+  // WINDOW_COUNT reads N when taken in a and zero from a+1. A read takes
+  // its data in its access phase and completes a cycle later, so one pair of
+  // reads takes it in a and a+3 and the other in a-2 and a+1.
+  uint64_t a = run.run_to_last_window() + tic::kLoopCommitDelay;
+  const uint32_t windows = 1u << (run.update_cfg() & TIC_UPDATE_CFG_LOG_WINDOWS_MASK);
+  const bool late = env.options.number("late_read", env.uniform(0, 1)) != 0;
+  apb.start_at = late ? a - 3 : a - 1;
+  const ApbResult before = apb.read(TIC_REG_WINDOW_COUNT);
+  apb.start_at = late ? a : a + 2;
+  const ApbResult after = apb.read(TIC_REG_WINDOW_COUNT);
+  if (before.data != windows || after.data != 0) {
+    fail(at(env) + "WINDOW_COUNT reads " + std::to_string(before.data) + " taken in cycle " +
+         std::to_string(before.done - 1) + " and " + std::to_string(after.data) +
+         " taken in cycle " + std::to_string(after.done - 1) + " around the commit in a = " +
+         std::to_string(a));
+  }
+  run.finish_update();
+  run.check_update("update 1");
+
+  // SHADOW write in a commit that the snapshot lock delays: held, then refused
+  const uint64_t n_last = run.run_to_last_window();
+  apb.start_at = n_last + tic::kLoopCommitDelay - env.uniform(60, 900);
+  host.command(TIC_CMD_SNAPSHOT);
+  const uint64_t past = n_last + tic::kLoopCommitDelay + env.uniform(8, 400);
+  if (env.cycle() < past) env.step(past - env.cycle());
+  a = host.command(TIC_CMD_RELEASE).done + 2;
+  const int lane = static_cast<int>(env.uniform(0, tic::kLanes - 1));
+  const tic::CoefKind kind = kKinds[env.uniform(0, 2)];
+  write_in_commit(a, coef_addr(false, kind, lane),
+                  host.coef_data(kind, static_cast<int32_t>(env.uniform_signed(-64, 64))), true,
+                  "SHADOW write");
+  run.finish_update();
+  run.check_update("update 2, SHADOW write in a");
+
+  // SOFT_RESET in a acts after the skew copy, so the reload keeps the commit
+  a = run.run_to_last_window() + tic::kLoopCommitDelay;
+  write_in_commit(a, TIC_REG_CMD, TIC_CMD_SOFT_RESET, false, "SOFT_RESET");
+  const tic::CoefSet committed = run.engine().last_result().next;
+  host.expect_bank(false, committed, "shadow bank after SOFT_RESET in a");
+  host.expect_read(TIC_REG_UPDATE_COUNT, 0, "UPDATE_COUNT cleared by the soft reset");
+  run.active = committed;
+  run.updates = 0;
+  run.loops = {};
+
+  // MODE_REQ in a: held, and the mode changes once the commit is made
+  a = run.run_to_last_window() + tic::kLoopCommitDelay;
+  const unsigned modes[] = {TIC_MODE_FREEZE, TIC_MODE_BYPASS, TIC_MODE_FOREGROUND};
+  const unsigned away = modes[env.uniform(0, 2)];
+  write_in_commit(a, TIC_REG_MODE_REQ, away, false, "MODE_REQ write");
+  host.expect_read(TIC_REG_UPDATE_COUNT, 1, "UPDATE_COUNT after the commit with MODE_REQ in a");
+  if ((host.status() & TIC_STATUS_MODE_MASK) != away) {
+    fail(at(env) + "mode in force did not follow MODE_REQ = " + std::to_string(away));
+  }
+  run.report("loop_commit_cycle");
+}
+
 }  // namespace tb
