@@ -4,7 +4,9 @@
 // coef_wr is a strobe in the cycle the shadow write completes; the register
 // block has already merged the byte strobes into coef_wdata. coef_busy is high
 // while a CRC walk or the loop engine holds the bank's read port, so
-// coef_rdata does not follow the host's address.
+// coef_rdata does not follow the host's address. commit_start is high in the
+// cycle in which the loop's commit takes effect, one cycle before the bank
+// shows busy, so the register block holds conflicting writes in it too.
 
 interface tic_host_if;
   import tic_pkg::*;
@@ -23,6 +25,7 @@ interface tic_host_if;
 
   mode_e mode;
   logic commit_busy;
+  logic commit_start;
   logic restore_busy;
   logic update_busy;
   logic snap_lock;
@@ -44,6 +47,7 @@ interface tic_host_if;
       input coef_busy,
       input mode,
       input commit_busy,
+      input commit_start,
       input restore_busy,
       input update_busy,
       input snap_lock,
@@ -66,6 +70,7 @@ interface tic_host_if;
       output coef_busy,
       output mode,
       output commit_busy,
+      output commit_start,
       output restore_busy,
       output update_busy,
       output snap_lock,

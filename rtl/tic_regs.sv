@@ -250,7 +250,7 @@ module tic_regs
   assign partial_coef_write = shadow_sel && (apb.pstrb[0] ^ apb.pstrb[1]);
 
   assign write_hold = ((shadow_sel || cmd_sel || mode_req_sel) &&
-                       (host.commit_busy || host.restore_busy)) ||
+                       (host.commit_busy || host.commit_start || host.restore_busy)) ||
       (host.coef_busy && partial_coef_write);
   assign read_hold = (host.coef_busy && coef_sel) || (stat_sel && !stat_rd.ack);
 

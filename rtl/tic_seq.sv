@@ -242,6 +242,7 @@ module tic_seq
   assign host.coef_busy = walk || loop_rd_grant;
   assign host.mode = mode;
   assign host.commit_busy = bank.busy;
+  assign host.commit_start = loop_commit_take;
   assign host.restore_busy = restore_busy;
   assign host.update_busy = loop_update_busy;
   assign host.snap_lock = snap_lock;
