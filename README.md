@@ -127,12 +127,18 @@ statistics, since the calibration RTL is not built yet.
 
 | Issue | Reason |
 |---|---|
-| The calibration side (capture, qualifier, statistics, lane means, loop engine, monitors) is not built. | Specified in the calibration algorithm and studied, RTL still to come. TRACK holds the coefficients like FREEZE, HEALTH_*, UPDATE_COUNT, WINDOW_COUNT and GEAR read zero, STATUS.UPDATE_BUSY stays low, and IRQ_STATUS bits 0 to 6, 9 and 10 are never set. |
-| The spur and convergence targets are not yet met by the algorithm. | `make study`: image spurs -55.3 dBFS at 0.40 fs and -59.4 dBFS for noise against -72 dBFS, noise offset spurs -72.2 dBFS against -85 dBFS, from window-phase noise of the sparse statistics and the noise's own content at k·fs/16. Met at 0.02 and 0.13 fs for images and for every tone on offsets. |
-| The block is over its area budget: 63,691 cells against 40,000. | `make synth`. The correction path alone is 54,556 cells. Booth-coded products with folded sign rows, merged pre-subtraction in the differentiator and narrower derivative and skew widths brought it down by 11%, and the remaining cost is the 32 products and 16 differentiators at the specified precision under the flow's speed-oriented mapping. |
-| The APB read path from PADDR to PRDATA has 4.1 ps of slack before placement. | `make synth`, with 900 ps of the period given to the requester and 900 ps to the receiver. Read data passes the bank's 96-way mux combinationally; registering it needs a change to the read timing of the specification. |
-| The FFT view of the -6 dBFS noise stimulus shows -69.8 dBFS images. | The stimulus clips 0.49% of its samples at levels that differ from lane to lane, which no linear correction removes. The oracle checks the residual-fit figure of -100.5 dBFS, and -101.3 dBFS with clipped samples gated out. |
-| `make synth TOP=<unit>` works only for `tic_top` and for units with flat ports. | slang refuses a top module with interface ports (`tic_datapath`, `tic_coef_bank`, `tic_regs`, `tic_seq`). Their counts come from the `tic_top` run. |
+| The image target is not met by the algorithm: -1 dBFS tones reach -74.0 to -55.6 dBFS after 40 updates (mean of updates 31 to 40) and -6 dBFS noise -59.4 dBFS, against -72 dBFS. | `make study`. Every sample of a window sees the same tone phase, so the lane powers and pair products of an update carry a term shaped like a gain or skew pattern. Estimators that cancel it are blind to two gain and skew combinations, and those that learn them must average it out; ideal averaging over 40 x 2^12 windows leaves -57.5 to -67.7 dBFS for tones and -61.8 dBFS for noise. Two attempts, the second with window-phase-cancelling estimators for gain and skew together (*Pecos-TIADC calibration algorithm*, Window-phase limit). |
+| The offset target is missed for -6 dBFS noise: -72.1 dBFS against -85 dBFS. | `make study`. The lane means learn the noise's own content at k·fs/16; no blind estimator separates the two within 40 updates. |
+| Tones exactly on an odd multiple of fs/32 freeze the gain and skew loops. | The spread test fires within about 2e-7 fs of a multiple of fs/32, where every lane sees one value per update and first-order estimators drive the gains to their limits. Such tones lie inside the target range. |
+| The block is over its area budget. | `make synth`, figures in the table above. The correction path was redesigned from an error budget and rebuilt with carry-save trees, and the statistics side with kept full-adder chains and clock gates. The loop engine (about 15,000 cells) was built for correctness first and is the largest item of the calibration side, whose budget is 10,000. |
+| Two oracle cases exceed the correction path's own -82 dBFS image share: every lane at ±1 ps in ++-- pairs at 0.40 fs gives -78.7 dBFS and alternating at 0.40 fs -81.4 dBFS, with ideal coefficients. | The differentiator works on the skewed stream, which leaves a second-order term, and its flatness error peaks at the band edge. Both stay under the -72 dBFS target. Listed in `dv/tests/known_issues.txt`. |
+| A legal period-4 pattern of gains, skews and ±31 LSB offsets leaves a -93.6 dBFS offset spur with host-loaded ideal coefficients, against the path's -95 dBFS share. | Found by the error-budget review. The truncated gain rows lose 0 to 2.2 units of 2^-6 LSB depending on the lane's Booth digits. The offset loop absorbs this in TRACK; no test covers the host-loaded case yet. |
+| The convergence and divergence monitors and the starvation counter are not built. | HEALTH_*.CONVERGED and DIVERGED read 0, IRQ_STATUS bits 0 to 6 and 9 are never set. |
+| No closed-loop RTL run measures spurs yet, and the power-cycle restore flow is not tested. | The loop tests compare every committed coefficient with the model over a few updates; the convergence sweep with FFT spur measurement of the RTL output is still to be built. |
+| `tic_loop.sv` holds about 900 lines of logic. | Over the house guideline of about 600; its update program is one state machine. |
+| The lane-mean assertion on committed gains and skews covers only loops that learned without a clamped lane. | After a clamp that follows the zero-sum step the lane mean may legitimately leave ±16 LSB, as the calibration algorithm allows. |
+| STAT_M and STAT_COUNT are checked from their latest cycle only. | The model treats the specification's "from cycle n+8" as a bound, so a lane sum that changed a cycle early would not be caught. |
+| The area savings of the calibration side depend on the flow keeping every module. | The kept full-adder and majority modules are mapped one by one; with a module keep size set, the flow's final mapping would rebuild the chains as fast adders. |
+| `make synth TOP=<unit>` works only for `tic_top` and for units with flat ports. | slang refuses a top module with interface ports. Unit counts come from the `tic_top` run. |
 | Coverage, formal and `make pnr` targets are not built. | They are due once every unit runs at the top level, and for a release. |
-| The loop-engine paths of the bank's read and write ports are untested. | The loop does not exist yet, so its commit request, read-port request and shadow writes are tied off. Mutant M20 is waived for this reason. |
 | `$isunknown` checks in the bound checkers cannot fire in Verilator. | Verilator models two states. Unknown values are covered by the random initial state of every test instead. |
