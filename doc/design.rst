@@ -112,6 +112,51 @@ because a floored row of all ones would otherwise add -1. We chose latency 6
 over the 8 the requirements allow because every extra stage costs 16 lanes
 of u.
 
+The three units (``tic_lane``, ``tic_skew_diff`` and ``tic_skew_mac``) sum
+their rows with the carry-save functions of ``tic_pkg`` rather than with
+``+``. Each unit gives ``csa_plan`` a constant mask per row that marks the
+columns the row can occupy, and keeps the resulting tree as a parameter.
+``csa_plan`` sorts the live bits into columns and compresses every column with
+full adders, three bits at a time, until no column holds more than two bits. A
+column left with two bits gets no half adder, since a half adder does not
+reduce the number of bits. ``csa_sum`` then evaluates the tree on the rows,
+and its last two rows go to ``ripple_add``, a ripple of full adders written
+bit by bit. The tree is planned at elaboration so that simulation runs through
+a fixed list of adders instead of rebuilding the columns on every evaluation.
+Both adders are written as gates on purpose. Yosys would otherwise gather each
+unit's sum into one multiply-accumulate cell, reduce it with a tree of its own
+and finish it with a Kogge-Stone prefix adder, which took about a third more
+cells (see the area table under Error budget). The sums are exact modulo the
+unit's own width, so the rows and the sign constant must be placed within that
+width, and synthesis removes the columns above it. No row is spent on the
+single +1 of a negated Booth row. The unity row of the gain stage carries the
++1 of the last gain digit in its empty LSB, and the u row of the skew product
+carries those of its two whole digits in its empty low columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows, constant included
+     - Full adder levels
+     - Ripple
+   * - ``tic_lane``
+     - 8
+     - 7
+     - 19 bits
+   * - ``tic_skew_diff``
+     - 29
+     - 11
+     - 13 bits
+   * - ``tic_skew_mac``
+     - 7
+     - 6
+     - 21 bits
+
+Leaving out the half adders costs levels, because a column of two bits waits
+for carries from below. The deepest tree is the differentiator's, with 11
+levels and a 13-bit ripple in stage 3.
+
 The statistics tap is formed from the output register with no extra
 register, since the calibration side registers what it captures.
 
@@ -258,8 +303,7 @@ within its width for full-scale input alternating along the stream with
 coefficients at their range ends.
 
 Area. The count below takes 4.5 cells per partial-product bit and one cell
-per flop, and it leaves out Booth selection and the fast carry-propagate
-adders, which synthesis will add.
+per flop, and it leaves out Booth selection and the carry-propagate adders.
 
 .. list-table::
    :header-rows: 1
@@ -286,8 +330,8 @@ adders, which synthesis will add.
      - 1,643
 
 ``make synth`` maps the block onto ASAP7 and counts cells by unit. The
-correction path comes out as below, which is about 2,500 cells per lane with
-the Booth selection and the carry-propagate adders included.
+correction path comes out as below, which is about 1,970 cells per lane with
+the Booth selection, the carry-save trees and the ripple adders included.
 
 .. list-table::
    :header-rows: 1
@@ -296,28 +340,34 @@ the Booth selection and the carry-propagate adders included.
      - Cells per instance
      - Cells, 16 lanes
    * - ``tic_lane``
-     - 775
-     - 12,400
+     - 563
+     - 9,008
    * - ``tic_skew_diff``
-     - 862
-     - 13,792
+     - 723
+     - 11,568
    * - ``tic_skew_mac``
-     - 776 to 869
-     - 13,767
+     - 586 to 642
+     - 9,432
    * - ``tic_input``
      -
      - 578
    * - ``tic_datapath``, with the u delay line
      -
-     - 41,396
+     - 31,445
 
-The block as it stands (correction path, bank, register block and
-sequencer) comes to 50,660 cells. The worst setup slack at the slow corner
-is 14.5 ps, on the combinational APB read path from ``paddr`` to
-``prdata``. The worst register-to-register slack is 1,436 ps, so every stage
-of the correction path meets 2,778 ps with room to spare. Synthesis maps the
-skew products of lanes 8 and 9 into fewer cells than the other fourteen,
-hence the range in the table.
+With ``+`` and a Yosys prefix adder per unit the same three units took 775,
+862 and 776 to 869 cells, and ``tic_datapath`` 41,396. The correction path
+and the coefficient bank (4,090 cells) together come to 35,535 cells, so the
+path is still about 5,500 cells over its share of the 30,000-cell budget.
+
+The whole block comes to 55,076 cells. The worst setup slack at the slow
+corner is 424.0 ps, on the combinational APB path from ``paddr`` to
+``pslverr``. The worst register-to-register slack is 1,427.4 ps, from the
+sequencer into the shadow copy of the bank. The correction path has at least
+1,525 ps left in every stage (stage 1 1,525.7 ps, stage 3 1,563.4 ps, stage 4
+1,629.1 ps), so the ripple adders are far from limiting the clock.
+Synthesis maps the skew product of one lane into more cells than the other
+fifteen, hence the range in the table.
 
 Coefficient bank and commit
 ---------------------------

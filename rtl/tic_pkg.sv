@@ -360,4 +360,134 @@ package tic_pkg;
     return digits;
   endfunction
 
+  // Carry-save summation. Rows are summed modulo 2^CsaWidth, and a unit with
+  // a narrower sum keeps the low bits, so every row must be placed within the
+  // unit's own width. Synthesis drops the logic above it.
+  localparam int unsigned CsaWidth = AccWidth;  // widest sum in the correction path
+  localparam int unsigned CsaMaxRows = 32;
+  localparam int unsigned CsaMaxAdders = 192;  // the differentiator needs 161
+
+  typedef logic [CsaWidth-1:0] csa_word_t;
+  typedef csa_word_t [CsaMaxRows-1:0] csa_rows_t;
+
+  // Every bit of a tree is a node. Bit c of row r is node r * CsaWidth + c,
+  // full adder k drives nodes CsaInputNodes + 2k (sum) and + 2k + 1 (carry),
+  // and the last node is a constant zero.
+  localparam int unsigned CsaInputNodes = CsaMaxRows * CsaWidth;
+  localparam int unsigned CsaNodes = CsaInputNodes + 2 * CsaMaxAdders + 1;
+  localparam int unsigned CsaZeroNode = CsaNodes - 1;
+  localparam int unsigned CsaNodeWidth = $clog2(CsaNodes);
+
+  typedef logic [CsaNodeWidth-1:0] csa_node_t;
+  typedef logic [$clog2(CsaMaxAdders+1)-1:0] csa_count_t;
+
+  typedef struct packed {
+    csa_count_t adders;
+    csa_node_t [CsaMaxAdders-1:0][2:0] adder_in;
+    csa_node_t [CsaWidth-1:0] first;
+    csa_node_t [CsaWidth-1:0] second;
+  } csa_plan_t;
+
+  // Tree for rows that occupy the columns set in their masks. Each column is
+  // compressed by full adders, three bits at a time, until no column holds
+  // more than two bits, and a ripple adds the last two rows. A column left
+  // with two bits gets no half adder, which would not reduce the bit count.
+  function automatic csa_plan_t csa_plan(csa_rows_t masks, int unsigned count);
+    csa_plan_t plan;
+    int unsigned bits[CsaWidth*CsaMaxRows];
+    int unsigned next_bits[CsaWidth*CsaMaxRows];
+    int unsigned height[CsaWidth];
+    int unsigned next_height[CsaWidth];
+    int unsigned adders;
+    logic compressing;
+
+    plan = '0;
+
+    // Live bits of every column
+    for (int column = 0; column < CsaWidth; column++) begin
+      height[column] = 0;
+      for (int row = 0; row < count; row++) begin
+        if (masks[row][column]) begin
+          bits[column*CsaMaxRows+height[column]] = row * CsaWidth + column;
+          height[column]++;
+        end
+      end
+    end
+
+    // Full adder levels
+    adders = 0;
+    compressing = 1'b1;
+    while (compressing) begin
+      compressing = 1'b0;
+      for (int column = 0; column < CsaWidth; column++) begin
+        next_height[column] = 0;
+      end
+      for (int column = 0; column < CsaWidth; column++) begin
+        for (int i = 0; i + 3 <= height[column]; i += 3) begin
+          compressing = 1'b1;
+          for (int j = 0; j < 3; j++) begin
+            plan.adder_in[adders][j] = CsaNodeWidth'(bits[column*CsaMaxRows+i+j]);
+          end
+          next_bits[column*CsaMaxRows+next_height[column]] = CsaInputNodes + 2 * adders;
+          next_height[column]++;
+          if (column + 1 < CsaWidth) begin
+            next_bits[(column+1)*CsaMaxRows+next_height[column+1]] = CsaInputNodes + 2 * adders + 1;
+            next_height[column+1]++;
+          end
+          adders++;
+        end
+        for (int i = height[column] - height[column] % 3; i < height[column]; i++) begin
+          next_bits[column*CsaMaxRows+next_height[column]] = bits[column*CsaMaxRows+i];
+          next_height[column]++;
+        end
+      end
+      bits   = next_bits;
+      height = next_height;
+    end
+    plan.adders = csa_count_t'(adders);
+
+    // Two rows left
+    for (int column = 0; column < CsaWidth; column++) begin
+      plan.first[column]  = CsaNodeWidth'(height[column] > 0 ? bits[column*CsaMaxRows] : CsaZeroNode);
+      plan.second[column] = CsaNodeWidth'(height[column] > 1 ? bits[column*CsaMaxRows+1] : CsaZeroNode);
+    end
+    return plan;
+  endfunction
+
+  // Carry-propagate adder as a ripple of full adders. It is written out bit
+  // by bit so that synthesis maps gates and not a prefix adder.
+  function automatic csa_word_t ripple_add(csa_word_t a, csa_word_t b);
+    csa_word_t sum;
+    logic carry;
+    carry = 1'b0;
+    for (int i = 0; i < CsaWidth; i++) begin
+      sum[i] = a[i] ^ b[i] ^ carry;
+      carry  = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
+    end
+    return sum;
+  endfunction
+
+  // Sum of the rows through the full adders of a plan and the ripple
+  function automatic csa_word_t csa_sum(csa_rows_t rows, csa_plan_t plan);
+    logic [CsaNodes-1:0] node;
+    logic [2:0] group;
+    csa_word_t first;
+    csa_word_t second;
+
+    node = {1'b0, (2 * CsaMaxAdders)'(0), rows};
+    for (int k = 0; k < int'(plan.adders); k++) begin
+      for (int j = 0; j < 3; j++) begin
+        group[j] = node[plan.adder_in[k][j]];
+      end
+      node[CsaInputNodes+2*k]   = ^group;
+      node[CsaInputNodes+2*k+1] = (group[0] & group[1]) | (group[2] & (group[0] | group[1]));
+    end
+
+    for (int column = 0; column < CsaWidth; column++) begin
+      first[column]  = node[plan.first[column]];
+      second[column] = node[plan.second[column]];
+    end
+    return ripple_add(first, second);
+  endfunction
+
 endpackage
