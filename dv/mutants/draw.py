@@ -42,12 +42,12 @@ UNIT_CONTROL_NAMES = {
     "tic_crc": {"clear", "step"},
 }
 
-# The loop engine is not built yet. tic_top ties most of cal_status to zero,
-# the loop requests of tic_seq and of the statistics engine's loop port are
-# idle, host.update_busy follows them and host.soft_reset has no reader. A
-# fault on a line that writes one of them or reads nothing else, or a fault
-# that changes only such a name, cannot reach a port, so neither is drawn.
-IDLE_NAME = re.compile(r"^(cal_status|loop_\w+|loop\.\w+|host\.soft_reset|host\.update_busy)$")
+# The convergence monitors are not built yet. tic_top ties their fields of
+# cal_status to zero, and host.soft_reset has no reader in the register
+# block. A fault on a line that writes one of them or reads nothing else, or
+# a fault that changes only such a name, cannot reach a port, so neither is
+# drawn.
+IDLE_NAME = re.compile(r"^(cal_status|host\.soft_reset)$")
 
 BINARY = re.compile(r" (\|\||&&|==|!=|<=|>=|<<<|>>>|<<|>>|<|>|\+|-|\*|&|\||\^|\?|:) ")
 PRECEDENCE = {

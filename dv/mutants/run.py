@@ -5,6 +5,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -13,6 +14,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test", "seed", "waiver"]
 MAX_WAIVERS = 2
+PROOF_TAG = "proved:"
+EQUIV_DIR = ROOT / "dv/mutants/equiv"
 
 # Verilator's own make must not join the jobserver of the make that called us
 BUILD_ENV = {key: value for key, value in os.environ.items()
@@ -35,10 +38,20 @@ def read_table(path):
         rows.append(row)
     ids = [row["id"] for row in rows]
     problems += [f"{name}: id used twice" for name in sorted(set(ids)) if ids.count(name) > 1]
-    waived = [row["id"] for row in rows if row["waiver"]]
+    waived = [row["id"] for row in rows if row["waiver"] and not proof_job(row)]
+    for row in rows:
+        if proof_job(row) == "":
+            problems.append(f"{row['id']}: the waiver column names no proof job")
     if len(waived) > MAX_WAIVERS:
         problems.append(f"{len(waived)} rows waived ({', '.join(waived)}), at most {MAX_WAIVERS}")
     return rows, problems
+
+
+def proof_job(row):
+    """Job named by a proved: waiver, None when the row has no proof."""
+    if not row["waiver"].startswith(PROOF_TAG):
+        return None
+    return row["waiver"][len(PROOF_TAG):].split(",")[0].strip()
 
 
 def read_testlist(path):
@@ -142,6 +155,46 @@ def baseline(args, tests):
     return results
 
 
+def prove(args, row, folder):
+    """Run the row's equivalence job on a renamed copy of the mutant unit."""
+    job = proof_job(row)
+    script = EQUIV_DIR / f"{job}.sby"
+    if not script.exists():
+        return "proof-error", f"no {script.relative_to(ROOT)}"
+
+    # The miter instantiates the unit and its mutant side by side
+    module = Path(row["file"]).stem
+    source = (folder / "rtl" / Path(row["file"]).name).read_text()
+    renamed, count = re.subn(rf"^(\s*)module\s+{module}\b", rf"\1module {module}_mutant", source,
+                             flags=re.MULTILINE)
+    if count != 1:
+        return "proof-error", f"module {module} not found once in the mutant copy"
+    (folder / "equiv").mkdir()
+    (folder / "equiv" / f"{module}_mutant.sv").write_text(renamed)
+
+    log = folder / f"{job}.log"
+    command = [args.sby, "-f", "-d", str(folder / job), str(script.relative_to(ROOT))]
+    environment = {**BUILD_ENV, "MUTANT_RTL": str(folder / "equiv")}
+    # Killing sby alone would leave its solvers running, so a late job loses its process group
+    try:
+        with log.open("w") as output:
+            process = subprocess.Popen(command, cwd=ROOT, env=environment, stdout=output,
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                returncode = process.wait(timeout=args.proof_timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return "proof-timeout", f"{job} not finished after {args.proof_timeout} s"
+    except OSError as error:
+        return "proof-error", f"{job}: {error}"
+    lines = [line for line in log.read_text(errors="replace").splitlines() if line.strip()]
+    last = lines[-1] if lines else "no output"
+    if returncode == 0 and re.search(r"DONE \(PASS, rc=0\)$", last):
+        return "proved", f"{job} passed"
+    return "proof-fail", f"{job} exit {returncode}: {last}"
+
+
 def mutant(args, row, plusargs):
     folder = args.out / row["id"]
     copy_rtl(args.rtl_f, folder)
@@ -151,7 +204,10 @@ def mutant(args, row, plusargs):
     if failed:
         return failed
     verdict, note = run_test(folder, row["test"], row["seed"], plusargs, args.test_timeout)
-    return {"PASS": "survived", "FAIL": "killed", "TIMEOUT": "timeout"}[verdict], note
+    verdict = {"PASS": "survived", "FAIL": "killed", "TIMEOUT": "timeout"}[verdict]
+    if verdict == "survived" and proof_job(row):
+        return prove(args, row, folder)
+    return verdict, note
 
 
 def main():
@@ -164,6 +220,8 @@ def main():
     parser.add_argument("--make", default="make")
     parser.add_argument("--build-timeout", type=int, default=300)
     parser.add_argument("--test-timeout", type=int, default=120)
+    parser.add_argument("--sby", default="sby")
+    parser.add_argument("--proof-timeout", type=int, default=1200)
     parser.add_argument("--clean-only", nargs="+", metavar="ID",
                         help="build only the clean copy and run the named tests of these rows")
     args = parser.parse_args()
@@ -212,9 +270,12 @@ def main():
             verdict, note = planted[row["id"]]
             if verdict == "survived" and row["waiver"]:
                 verdict, note = "waived", row["waiver"]
+            elif verdict == "killed" and proof_job(row):
+                verdict, note = "killed", f"proved equivalent, yet killed: {note}"
             elif verdict == "killed" and row["waiver"]:
                 verdict, note = "killed", f"waived as equivalent, yet killed: {note}"
-        good = verdict in ("killed", "clean-pass") and not note.startswith("waived")
+        good = (verdict in ("killed", "clean-pass") and not note.startswith(("waived", "proved"))
+                or verdict == "proved")
         passed += good
         waived += verdict == "waived"
         failed += not good and verdict != "waived"
