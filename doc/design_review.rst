@@ -209,6 +209,16 @@ Second reading
        is the one pair without both squares, and the loop's estimators use
        the fifteen pairs inside the word for the forms that need them.
      - ``stats_basic`` (R[15] bit-exact); estimators in ``make study``
+   * - R7
+     - A tone at 5·fs/32 leaves the squares of every window nearly the same
+       pattern, so the spread rule froze gain and skew for good although the
+       tone lies inside the target range.
+     - high
+     - The spread test now fires only where the window-phase term does not
+       average, within about 2e-7 fs of a multiple of fs/32. A tone
+       1.4e-5 fs off 5·fs/32 learns and reaches -72.1 dBFS; a tone exactly on
+       the multiple still freezes, listed as a known issue.
+     - ``make study`` (t5fs/32, t3fs/32, exact 5fs/32)
    * - R5
      - The gear schedule advances while gain and skew are frozen for low
        power, so they start learning at the final, slow step.
