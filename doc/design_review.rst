@@ -39,7 +39,7 @@ Ordinary operation
      - high
      - The double-precision study chooses the skew and gain statistics among
        gain-compensated and tone-cancelling forms before the loop is built.
-     - ``make study``; loop not built
+     - ``make study``; statistics bit-exact in the ``loop_*`` tests
    * - O3
      - A shadow write one transfer after a COMMIT lands before the delayed
        skew copy, so the active bank receives a skew value nobody committed.
@@ -53,7 +53,7 @@ Ordinary operation
      - low
      - The offset loop freezes on its own statistic only; the spread test
        freezes gain and skew.
-     - Not built (calibration side)
+     - ``make study`` (5fs/32); update tests bit-exact in the ``loop_*`` tests
    * - O5
      - Windows next to an invalid word or a commit take derivatives from
        zeros or from the other coefficient set.
@@ -90,27 +90,27 @@ Limits, errors and mode changes
        lanes, and the still-learning offset loop runs towards -40 dBFS spurs.
      - high
      - Raw clip count above its limit freezes all three loops.
-     - Not built (calibration side)
+     - ``loop_clip`` (every loop frozen, coefficients held bit-exact)
    * - L3
      - A tone exactly at fs/2 looks like an alternating offset up to 57 times
        the offset range.
      - medium
      - The offset loop freezes when a normalised offset error exceeds the
        offset range.
-     - Not built (calibration side)
+     - ``make study`` (fs/2 48 LSB); offset test bit-exact in the ``loop_*`` tests
    * - L4
      - A clamp loss on one gain lane moves the lane mean by 28 LSB and a
        frozen update or soft reset keeps it.
      - medium
      - Re-centre the clamped vector inside the same update and clamp again.
        Nothing is carried across updates.
-     - Not built (calibration side)
+     - ``tic_loop_checker`` lane-mean assertion at every commit, ``loop_track``
    * - L5
      - The plain skew statistic reads a ±3% gain residual as 11.6 ps at
        0.10 fs and drives skew into its clamp.
      - medium
      - The gain-compensated statistic, or the equivalent the study picks.
-     - ``make study``; loop not built
+     - ``make study``; RTL convergence runs not built yet
    * - L6
      - With every tap sample at -4096 and W = 16 the 82-bit statistics word
        overflows by one bit.
@@ -180,7 +180,7 @@ Second reading
      - high
      - Integer steps are made to sum to exactly zero, with the remainder
        taken from lanes in a fixed order.
-     - ``make study``; loop not built
+     - ``make study``; ``loop_track`` (zero-sum checked at every commit)
    * - R2
      - A -1 dBFS tone 101 kHz above fs/16 leaves a 10.7 LSB lane-mean
        pattern, below the offset freeze threshold, and the offset loop
@@ -225,7 +225,7 @@ Second reading
      - medium
      - A gear count per loop advances only on updates in which that loop
        learned, and is set to the final gear after a successful restore.
-     - Not built (loop)
+     - ``loop_track``, ``loop_disable``, ``snapshot_restore`` (gear counts bit-exact against the model)
    * - R6
      - A soft reset or mode change right after a COMMIT reloads the shadow
        before the delayed skew copy, so the active bank gets new offsets and
