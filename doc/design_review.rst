@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it and worked only from the requirements and the plan. They walked
 concrete cases through it and recomputed its budgets. A second reading of the
-plan added cases R1 to R6. Each row gives the failing case, its severity, the
+plan added cases R1 to R7. Each row gives the failing case, its severity, the
 fix or the reason for none, and the test or run that covers it. "Not built"
 means the unit the case lives in does not exist yet, and the rule is already
 in the specification.
@@ -225,7 +225,7 @@ Second reading
      - medium
      - A gear count per loop advances only on updates in which that loop
        learned, and is set to the final gear after a successful restore.
-     - ``loop_track``, ``loop_disable``, ``snapshot_restore`` (gear counts bit-exact against the model)
+     - ``loop_track``, ``loop_disable`` (GEAR read against the model after every update)
    * - R6
      - A soft reset or mode change right after a COMMIT reloads the shadow
        before the delayed skew copy, so the active bank gets new offsets and
