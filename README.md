@@ -139,6 +139,7 @@ statistics, since the calibration RTL is not built yet.
 | The lane-mean assertion on committed gains and skews covers only loops that learned without a clamped lane. | After a clamp that follows the zero-sum step the lane mean may legitimately leave ±16 LSB, as the calibration algorithm allows. |
 | STAT_M and STAT_COUNT are checked from their latest cycle only. | The model treats the specification's "from cycle n+8" as a bound, so a lane sum that changed a cycle early would not be caught. |
 | The area savings of the calibration side depend on the flow keeping every module. | The kept full-adder and majority modules are mapped one by one; with a module keep size set, the flow's final mapping would rebuild the chains as fast adders. |
+| The carry-save tree planner in `tic_pkg` does not check its own capacity (192 full adders, 32 bits per column) at elaboration. | The differentiator uses 161. A larger tree would give a wrong sum that only the tests would catch. |
 | `make synth TOP=<unit>` works only for `tic_top` and for units with flat ports. | slang refuses a top module with interface ports. Unit counts come from the `tic_top` run. |
 | Coverage, formal and `make pnr` targets are not built. | They are due once every unit runs at the top level, and for a release. |
 | `$isunknown` checks in the bound checkers cannot fire in Verilator. | Verilator models two states. Unknown values are covered by the random initial state of every test instead. |
