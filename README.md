@@ -104,24 +104,27 @@ Every figure below was measured in this tree with the make target named.
 | Result | Figure | Limit | Target |
 |---|---|---|---|
 | Latency in FREEZE, TRACK, BYPASS and FOREGROUND | 6 clocks | at most 8, identical in every mode | `make test` (`latency_modes`) |
-| Bit-exact against the reference model | 46 tests, 0 mismatches, 2,000,000 cycles of random coefficients | | `make test` |
-| Image spurs with ideal coefficients, -1 dBFS tones 0.02 to 0.40 fs | -108.2 to -89.5 dBFS | -72 dBFS | `make test` (oracle) |
-| Offset spurs with ideal coefficients, tones | -116.1 to -113.4 dBFS | -85 dBFS | `make test` (oracle) |
-| Image and offset spurs with ideal coefficients, -6 dBFS noise | -100.5 and -112.7 dBFS (residual fit) | -72 and -85 dBFS | `make test` (oracle) |
-| Planted faults | 28 killed, 2 waived as equivalent, 0 survived | at most 2 waived | `make mutants` |
-| Cells, whole block | 63,691 | under 40,000 | `make synth` |
-| Cells, correction path (`tic_datapath`) | 54,556 | plan 30,000 | `make synth` |
-| Cells, bank, registers, sequencer | 6,225, 2,297 and 612 | | `make synth` |
-| Worst setup slack at the slow corner, all paths | +4.1 ps (APB read path, port to port) | 0 | `make synth` |
-| Worst register-to-register setup slack | +1,447 ps | 0 | `make synth` |
-| Calibration study, image spurs after 40 updates, tones | -55.3 to -74.3 dBFS | -72 dBFS | `make study` |
-| Calibration study, offset spurs after 40 updates, tones | -96.4 to -99.7 dBFS | -85 dBFS | `make study` |
-| Calibration study, -6 dBFS noise, image and offset | -59.4 and -72.2 dBFS | -72 and -85 dBFS | `make study` |
+| Correction path bit-exact against the reference model | 0 mismatches, 2,000,000 cycles of random coefficients | | `make test` (`random_coef`) |
+| Statistics of every accumulation bit-exact, W = 12 to 16, with receive gaps, AGC steps, valid drops, clipping bursts and resets | 0 mismatches | | `make test` (`stats_*`, `tic_stats` unit lines) |
+| Every committed coefficient and health field bit-exact over TRACK updates | 0 mismatches | | `make test` (`loop_*`) |
+| Image spurs with ideal coefficients, -1 dBFS tones 0.02 to 0.40 fs | -104.0 to -87.2 dBFS | path share -82, target -72 dBFS | `make test` (oracle) |
+| Offset spurs with ideal coefficients, tones | -107.3 to -105.6 dBFS | path share -95, target -85 dBFS | `make test` (oracle) |
+| Image and offset spurs with ideal coefficients, -6 dBFS noise | -101.4 and -106.6 dBFS (residual fit) | -82 and -95 dBFS | `make test` (oracle) |
+| Image spurs with every lane at the range edge, ideal coefficients | -82.4 (alternating, 0.38 fs), -81.4 (alternating, 0.40 fs), -78.7 dBFS (pairs, 0.40 fs) | path share -82 dBFS | `make test` (oracle, two listed known issues) |
+| Cells, whole block | 63,819 | under 40,000 | `make synth` |
+| Cells, correction path and bank | 32,320 (lane 9,472, differentiator 11,840, skew product 9,571, input 578) and 4,090 | 30,000 together | `make synth` |
+| Cells, calibration side, sequencer and registers | 27,408 (capture 2,028, qualifier 1,458, lane sums 2,625, statistics 3,186, loop engine 14,994, sequencer 686, registers 2,431) | under 10,000 | `make synth` |
+| Worst setup slack at the slow corner | +356.6 ps (register to register, lane RAM write data) | 0 | `make synth` |
+| Calibration study, image spurs after 40 updates (mean of 31 to 40), tones | -74.0 to -55.6 dBFS | -72 dBFS | `make study` |
+| Calibration study, offset spurs after 40 updates, tones | -95.4 to -102.0 dBFS | -85 dBFS | `make study` |
+| Calibration study, -6 dBFS noise, image and offset | -59.4 and -72.1 dBFS | -72 and -85 dBFS | `make study` |
 
-The oracle loads coefficients computed from the known range-edge mismatch, so
-it measures the precision of the correction path alone. The study runs the
-specified calibration algorithm in double precision with bit-exact integer
-statistics, since the calibration RTL is not built yet.
+The oracle loads coefficients computed from the known mismatch, so it
+measures the precision of the correction path alone, against the path's own
+share of the targets (*Pecos-TIADC design description*, Error budget). The
+study runs the specified calibration algorithm in double precision with
+bit-exact integer statistics. The RTL loop tests compare with the model over
+a few updates and do not yet measure spurs.
 
 ## Known issues
 
