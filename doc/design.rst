@@ -373,32 +373,34 @@ the Booth selection, the carry-save trees and the ripple adders included.
      - Cells per instance
      - Cells, 16 lanes
    * - ``tic_lane``
-     - 563
-     - 9,008
+     - 592
+     - 9,472
    * - ``tic_skew_diff``
-     - 723
-     - 11,568
+     - 740
+     - 11,840
    * - ``tic_skew_mac``
-     - 586 to 642
-     - 9,432
+     - 598
+     - 9,571
    * - ``tic_input``
      -
      - 578
    * - ``tic_datapath``, with the u delay line
      -
-     - 31,445
+     - 32,320
 
-With ``+`` and a Yosys prefix adder per unit the same three units took 775,
-862 and 776 to 869 cells, and ``tic_datapath`` 41,396. The correction path
-and the coefficient bank (4,090 cells) together come to 35,535 cells, so the
-path is still about 5,500 cells over its share of the 30,000-cell budget.
+The figures are from ``make synth`` of the whole block, in which the
+correction path comes to a few hundred cells more than in a synthesis
+without the loop engine (31,445). With ``+`` and a Yosys prefix adder per
+unit the same three units took 775, 862 and 776 to 869 cells, and
+``tic_datapath`` 41,396. The correction path and the coefficient bank (4,090
+cells) together come to 36,410 cells, so the path is still about 6,400 cells
+over its share of the 30,000-cell budget.
 
-The whole block comes to 55,076 cells. The worst setup slack at the slow
-corner is 424.0 ps, on the combinational APB path from ``paddr`` to
-``pslverr``. The worst register-to-register slack is 1,427.4 ps, from the
-sequencer into the shadow copy of the bank. The correction path has at least
-1,525 ps left in every stage (stage 1 1,525.7 ps, stage 3 1,563.4 ps, stage 4
-1,629.1 ps), so the ripple adders are far from limiting the clock.
+The whole block comes to 63,819 cells. The worst setup slack at the slow
+corner is 356.6 ps, on the lane RAM's write data in the statistics engine.
+In a synthesis without the loop engine the correction path had at least
+1,525 ps left in every stage (stage 1 1,525.7 ps, stage 3 1,563.4 ps, stage
+4 1,629.1 ps), so the ripple adders are far from limiting the clock.
 Synthesis maps the skew product of one lane into more cells than the other
 fifteen, hence the range in the table.
 
