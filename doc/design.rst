@@ -379,7 +379,7 @@ the Booth selection, the carry-save trees and the ripple adders included.
      - 740
      - 11,840
    * - ``tic_skew_mac``
-     - 598
+     - 598 on average
      - 9,571
    * - ``tic_input``
      -
