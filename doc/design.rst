@@ -135,51 +135,6 @@ because a floored row of all ones would otherwise add -1. We chose latency 6
 over the 8 the requirements allow because every extra stage costs 16 lanes
 of u.
 
-The three units (``tic_lane``, ``tic_skew_diff`` and ``tic_skew_mac``) sum
-their rows with the carry-save functions of ``tic_pkg`` rather than with
-``+``. Each unit gives ``csa_plan`` a constant mask per row that marks the
-columns the row can occupy, and keeps the resulting tree as a parameter.
-``csa_plan`` sorts the live bits into columns and compresses every column with
-full adders, three bits at a time, until no column holds more than two bits. A
-column left with two bits gets no half adder, since a half adder does not
-reduce the number of bits. ``csa_sum`` then evaluates the tree on the rows,
-and its last two rows go to ``ripple_add``, a ripple of full adders written
-bit by bit. The tree is planned at elaboration so that simulation runs through
-a fixed list of adders instead of rebuilding the columns on every evaluation.
-Both adders are written as gates on purpose. Yosys would otherwise gather each
-unit's sum into one multiply-accumulate cell, reduce it with a tree of its own
-and finish it with a Kogge-Stone prefix adder, which took about a third more
-cells (see the area table under Error budget). The sums are exact modulo the
-unit's own width, so the rows and the sign constant must be placed within that
-width, and synthesis removes the columns above it. No row is spent on the
-single +1 of a negated Booth row. The unity row of the gain stage carries the
-+1 of the last gain digit in its empty LSB, and the u row of the skew product
-carries those of its two whole digits in its empty low columns.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Rows, constant included
-     - Full adder levels
-     - Ripple
-   * - ``tic_lane``
-     - 8
-     - 7
-     - 19 bits
-   * - ``tic_skew_diff``
-     - 29
-     - 11
-     - 13 bits
-   * - ``tic_skew_mac``
-     - 7
-     - 6
-     - 21 bits
-
-Leaving out the half adders costs levels, because a column of two bits waits
-for carries from below. The deepest tree is the differentiator's, with 11
-levels and a 13-bit ripple in stage 3.
-
 The statistics tap is formed from the output register with no extra
 register, since the calibration side registers what it captures.
 
@@ -336,7 +291,8 @@ within its width for full-scale input alternating along the stream with
 coefficients at their range ends.
 
 Area. The count below takes 4.5 cells per partial-product bit and one cell
-per flop, and it leaves out Booth selection and the carry-propagate adders.
+per flop, and it leaves out Booth selection and the fast carry-propagate
+adders, which synthesis will add.
 
 .. list-table::
    :header-rows: 1
@@ -362,9 +318,9 @@ per flop, and it leaves out Booth selection and the carry-propagate adders.
      - 104
      - 1,643
 
-``make synth`` maps the block onto ASAP7 and counts cells by unit. The
-correction path comes out as below, which is about 1,970 cells per lane with
-the Booth selection, the carry-save trees and the ripple adders included.
+``make synth`` of the whole block maps it onto ASAP7 and counts cells by
+unit. The correction path comes out as below, which is about 2,500 cells per
+lane with the Booth selection and the carry-propagate adders included.
 
 .. list-table::
    :header-rows: 1
@@ -373,36 +329,33 @@ the Booth selection, the carry-save trees and the ripple adders included.
      - Cells per instance
      - Cells, 16 lanes
    * - ``tic_lane``
-     - 592
-     - 9,472
+     - 687
+     - 10,992
    * - ``tic_skew_diff``
-     - 740
-     - 11,840
+     - 966
+     - 15,456
    * - ``tic_skew_mac``
-     - 598 on average
-     - 9,571
+     - 745 on average
+     - 11,913
    * - ``tic_input``
      -
      - 578
    * - ``tic_datapath``, with the u delay line
      -
-     - 32,320
+     - 39,798
 
-The figures are from ``make synth`` of the whole block, in which the
-correction path comes to a few hundred cells more than in a synthesis
-without the loop engine (31,445). With ``+`` and a Yosys prefix adder per
-unit the same three units took 775, 862 and 776 to 869 cells, and
-``tic_datapath`` 41,396. The correction path and the coefficient bank (4,090
-cells) together come to 36,410 cells, so the path is still about 6,400 cells
-over its share of the 30,000-cell budget.
+With the coefficient bank (4,090 cells) the correction path is about 13,900
+cells over its share of the 30,000-cell budget. The whole block comes to
+71,411 cells, and the worst setup slack at the slow corner is 356.6 ps, on
+the lane RAM's write data in the statistics engine. The correction path's
+stages have over 1,400 ps left.
 
-The whole block comes to 63,819 cells. The worst setup slack at the slow
-corner is 356.6 ps, on the lane RAM's write data in the statistics engine.
-In a synthesis without the loop engine the correction path had at least
-1,525 ps left in every stage (stage 1 1,525.7 ps, stage 3 1,563.4 ps, stage
-4 1,629.1 ps), so the ripple adders are far from limiting the clock.
-Synthesis maps the skew product of one lane into more cells than the other
-fifteen, hence the range in the table.
+A version that summed every unit's rows in a hand-planned carry-save tree of
+full adders with one ripple adder came to 31,445 cells for the correction
+path, but its bit-level tree, evaluated as a function in every simulated
+cycle, slowed the harness about tenfold, so the longest top-level test no
+longer ran in its time limit. The word-level sums stay until the tree can be
+written as instances that simulate at full speed.
 
 Coefficient bank and commit
 ---------------------------

@@ -1,6 +1,6 @@
 // Gain and offset stage of one lane
 //
-// We form z = 64x + p - o + 3 in one carry-save tree and register u = z >>> 2.
+// We form z = 64x + p - o + 3 in a single adder tree and register u = z >>> 2.
 // The applied gain g >>> 2 is Booth recoded into five rows of x, the unity
 // gain and the offset ride along as two more rows, and the first four rows
 // lose their columns below 2^-6 LSB. Every row is kept unsigned by inverting
@@ -42,32 +42,9 @@ module tic_lane
 
   localparam logic [ZWidth-1:0] SignConstant = sign_constant();
 
-  // Booth rows, the unity and offset rows, and the constant
-  localparam int unsigned UnityRow = BoothDigits;
-  localparam int unsigned OffsetRow = BoothDigits + 1;
-  localparam int unsigned ConstantRow = BoothDigits + 2;
-  localparam int unsigned NumRows = BoothDigits + 3;
-
-  // Columns every row can occupy
-  function automatic csa_rows_t row_masks();
-    csa_rows_t masks;
-    masks = '0;
-    for (int i = 0; i < BoothDigits; i++) begin
-      masks[i] = CsaWidth'({RowWidth{1'b1}} >> row_cut(i));
-    end
-    masks[UnityRow] = CsaWidth'({SampleWidth{1'b1}}) << GainUnityShift;
-    masks[UnityRow][0] = 1'b1;
-    masks[OffsetRow] = CsaWidth'({OffsetWidth{1'b1}});
-    masks[ConstantRow] = CsaWidth'(SignConstant);
-    return masks;
-  endfunction
-
-  localparam csa_plan_t Tree = csa_plan(row_masks(), NumRows);
-
   booth_digits_t digits;
   logic [RowWidth-1:0] multiplicand;
-  csa_rows_t rows;
-  logic [UWidth-1:0] u_next;
+  logic [ZWidth-1:0] sum;
   logic unused_gain;
 
   assign digits = booth_recode(gain[GainWidth-1:CoefDropBits], 1'b0);
@@ -77,7 +54,7 @@ module tic_lane
   assign unused_gain = ^gain[CoefDropBits-1:0];
 
   always_comb begin
-    rows = '0;
+    sum = SignConstant;
 
     // Booth rows. A negative row is the one's complement of its multiple, and
     // only the last row, kept whole, gets the +1 that completes the negation.
@@ -89,21 +66,17 @@ module tic_lane
           | ({RowWidth{digits[i].two}} & {multiplicand[RowWidth-2:0], 1'b0});
       partial = partial ^ {RowWidth{digits[i].negative}};
       flipped = {~partial[RowWidth-1], partial[RowWidth-2:0]};
-      rows[i] = CsaWidth'(flipped >> row_cut(i));
+      sum = sum + ZWidth'(flipped >> row_cut(i));
     end
+    sum = sum + ZWidth'(digits[LastDigit].negative);
 
-    // Unity gain, with the +1 of the last Booth row in its empty LSB
-    rows[UnityRow] = CsaWidth'({~x[SampleWidth-1], x[SampleWidth-2:0]}) << GainUnityShift;
-    rows[UnityRow][0] = digits[LastDigit].negative;
-
-    rows[OffsetRow] = CsaWidth'({offset[OffsetWidth-1], ~offset[OffsetWidth-2:0]});
-    rows[ConstantRow] = CsaWidth'(SignConstant);
-
-    u_next = UWidth'(csa_sum(rows, Tree) >> UShift);
+    // Unity gain and offset
+    sum = sum + (ZWidth'({~x[SampleWidth-1], x[SampleWidth-2:0]}) << GainUnityShift);
+    sum = sum + ZWidth'({offset[OffsetWidth-1], ~offset[OffsetWidth-2:0]});
   end
 
   always_ff @(posedge clk) begin
-    u <= u_next;
+    u <= sum[ZWidth-1:UShift];
   end
 
 endmodule

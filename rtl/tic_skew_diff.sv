@@ -2,10 +2,10 @@
 //
 // We weight r[m+j] - r[m-j] by the taps written as fourteen signed powers of
 // two. Every digit adds one sample and the one's complement of the other as
-// two rows, each floored at 4 LSB/Ts, and a single carry-save tree takes all
-// rows, their sign corrections and the bias. Forming the eight differences
-// first would halve the rows, but the rows are floored one by one, so the sum
-// would no longer be the specified one.
+// two rows, each floored at 4 LSB/Ts, and a single adder tree takes all rows,
+// their sign corrections and the bias. Forming the eight differences first
+// would halve the rows, but the rows are floored one by one, so the sum would
+// no longer be the specified one.
 
 module tic_skew_diff
   import tic_pkg::*;
@@ -61,14 +61,9 @@ module tic_skew_diff
     end
   end
 
-  // Two rows for every digit, and the constant
-  localparam int unsigned ConstantRow = 2 * NumDigits;
-  localparam int unsigned NumRows = 2 * NumDigits + 1;
-
   // |u| < 35,000 keeps |r| under 280, and the digits add up to 540, so
   // |d| < 2^12 and the sum never wraps
-  csa_rows_t rows;
-  logic [DerivWidth-1:0] deriv_next;
+  logic [DiffSumWidth-1:0] sum;
 
   // Floor of a row of weight 2^shift at 2^DiffRowCut, sign bit inverted
   function automatic logic [DiffSumWidth-1:0] row(logic [DiffInWidth-1:0] value,
@@ -85,27 +80,9 @@ module tic_skew_diff
     return placed;
   endfunction
 
-  // Columns every row can occupy
-  function automatic csa_rows_t row_masks();
-    csa_rows_t masks;
-    masks = '0;
-    for (int i = 0; i < NumDigits; i++) begin
-      if (DigitShift[i] >= DiffRowCut) begin
-        masks[2*i] = CsaWidth'({DiffInWidth{1'b1}}) << (DigitShift[i] - DiffRowCut);
-      end else begin
-        masks[2*i] = CsaWidth'({DiffInWidth{1'b1}}) >> (DiffRowCut - DigitShift[i]);
-      end
-      masks[2*i+1] = masks[2*i];
-    end
-    masks[ConstantRow] = CsaWidth'(SignConstant);
-    return masks;
-  endfunction
-
-  localparam csa_plan_t Tree = csa_plan(row_masks(), NumRows);
-
   // Weighted sum
   always_comb begin
-    rows = '0;
+    sum = SignConstant;
     for (int i = 0; i < NumDigits; i++) begin
       logic [DiffInWidth-1:0] added;
       logic [DiffInWidth-1:0] complemented;
@@ -117,16 +94,12 @@ module tic_skew_diff
         added = r_late[DigitTap[i]];
         complemented = ~r_early[DigitTap[i]];
       end
-      rows[2*i]   = CsaWidth'(row(added, DigitShift[i]));
-      rows[2*i+1] = CsaWidth'(row(complemented, DigitShift[i]));
+      sum = sum + row(added, DigitShift[i]) + row(complemented, DigitShift[i]);
     end
-    rows[ConstantRow] = CsaWidth'(SignConstant);
-
-    deriv_next = DerivWidth'(csa_sum(rows, Tree) >> DerivShift);
   end
 
   always_ff @(posedge clk) begin
-    deriv <= deriv_next;
+    deriv <= sum[DiffSumWidth-1:DerivShift];
   end
 
 endmodule

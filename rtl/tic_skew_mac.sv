@@ -1,8 +1,8 @@
 // Skew product and output stage of one lane
 //
-// The first stage forms a = 16u + q + 33 in one carry-save tree: ta = t >>> 2
-// is Booth recoded with every digit negated, which gives the rows of q
-// directly, and u rides along as an extra row. The first three rows lose their columns
+// The first stage forms a = 16u + q + 33 in one adder tree: ta = t >>> 2 is
+// Booth recoded with every digit negated, which gives the rows of q directly,
+// and u rides along as an extra row. The first three rows lose their columns
 // below 2^-8 LSB, and only the bits above the rounding shift are registered.
 // The second stage saturates to the output width and zeroes words that are
 // not kept.
@@ -54,32 +54,9 @@ module tic_skew_mac
 
   localparam logic [AccWidth-1:0] SignConstant = sign_constant();
 
-  // Booth rows, the u row and the constant
-  localparam int unsigned SampleRow = BoothDigits;
-  localparam int unsigned ConstantRow = BoothDigits + 1;
-  localparam int unsigned NumRows = BoothDigits + 2;
-
-  // Columns every row can occupy
-  function automatic csa_rows_t row_masks();
-    csa_rows_t masks;
-    masks = '0;
-    for (int i = 0; i < BoothDigits; i++) begin
-      masks[i] = CsaWidth'({RowWidth{1'b1}} >> row_cut(i)) << row_left(i);
-    end
-    masks[SampleRow] = CsaWidth'({UWidth{1'b1}}) << SkewAlignShift;
-    for (int i = FirstWholeDigit; i < BoothDigits; i++) begin
-      masks[SampleRow][row_left(i)] = 1'b1;
-    end
-    masks[ConstantRow] = SignConstant;
-    return masks;
-  endfunction
-
-  localparam csa_plan_t Tree = csa_plan(row_masks(), NumRows);
-
   booth_digits_t digits;
   logic [RowWidth-1:0] multiplicand;
-  csa_rows_t rows;
-  logic [HeldWidth-1:0] held_next;
+  logic [AccWidth-1:0] sum;
   logic [HeldWidth-1:0] held;
   logic overflow;
   logic unused_skew;
@@ -91,7 +68,7 @@ module tic_skew_mac
   assign unused_skew = ^skew[CoefDropBits-1:0];
 
   always_comb begin
-    rows = '0;
+    sum = SignConstant;
 
     // Booth rows of q. A negative row is the one's complement of its
     // multiple, and the rows kept whole get the +1 that completes it.
@@ -103,29 +80,18 @@ module tic_skew_mac
           | ({RowWidth{digits[i].two}} & {multiplicand[RowWidth-2:0], 1'b0});
       partial = partial ^ {RowWidth{digits[i].negative}};
       flipped = {~partial[RowWidth-1], partial[RowWidth-2:0]};
-      rows[i] = CsaWidth'(flipped >> row_cut(i)) << row_left(i);
+      sum = sum + (AccWidth'(flipped >> row_cut(i)) << row_left(i));
+      if (i >= FirstWholeDigit) begin
+        sum = sum + (AccWidth'(digits[i].negative) << row_left(i));
+      end
     end
 
-    // Gain-corrected sample. The +1s of the whole rows sit in its empty
-    // low columns, which the row offsets keep below SkewAlignShift.
-    rows[SampleRow] = CsaWidth'({~u[UWidth-1], u[UWidth-2:0]}) << SkewAlignShift;
-    for (int i = FirstWholeDigit; i < BoothDigits; i++) begin
-      rows[SampleRow][row_left(i)] = digits[i].negative;
-    end
-
-    rows[ConstantRow] = SignConstant;
-
-    held_next = HeldWidth'(csa_sum(rows, Tree) >> OutRoundShift);
-  end
-
-  for (genvar i = FirstWholeDigit; i < BoothDigits; i++) begin : g_carry_in_check
-    if (row_left(i) >= SkewAlignShift) begin : g_overlap
-      $error("Carry-in of a whole Booth row overlaps the u row");
-    end
+    // Gain-corrected sample
+    sum = sum + (AccWidth'({~u[UWidth-1], u[UWidth-2:0]}) << SkewAlignShift);
   end
 
   always_ff @(posedge clk) begin
-    held <= held_next;
+    held <= sum[AccWidth-1:OutRoundShift];
   end
 
   // Saturation
