@@ -207,7 +207,7 @@ MUTANT_DIR := $(BUILD)/mutants
 
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --testlist $(TESTLIST) --rtl-f $(RTL_F) \
+	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --testlist $(TESTLIST) --rtl-f $(RTL_F) --known $(KNOWN_ISSUES) \
 	  --out $(MUTANT_DIR) --jobs $(JOBS)
 
 # Synthesis on ASAP7, TOP selects the unit

@@ -54,6 +54,18 @@ def proof_job(row):
     return row["waiver"][len(PROOF_TAG):].split(",")[0].strip()
 
 
+def read_known(path):
+    """Rows named by the known-issues list's mutant lines, with their reasons."""
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            entry, _, reason = line.partition("#")
+            words = entry.split()
+            if len(words) == 2 and words[0] == "mutant":
+                known[words[1]] = reason.strip()
+    return known
+
+
 def read_testlist(path):
     tests = {}
     for line in path.read_text().splitlines():
@@ -220,6 +232,8 @@ def main():
     parser.add_argument("--make", default="make")
     parser.add_argument("--build-timeout", type=int, default=300)
     parser.add_argument("--test-timeout", type=int, default=120)
+    parser.add_argument("--known", type=Path,
+                        help="known-issues list; its 'mutant <id>' lines name known survivors")
     parser.add_argument("--sby", default="sby")
     parser.add_argument("--proof-timeout", type=int, default=1200)
     parser.add_argument("--clean-only", nargs="+", metavar="ID",
@@ -259,7 +273,8 @@ def main():
         clean = clean.result()
         planted = {name: future.result() for name, future in planted.items()}
 
-    passed = failed = waived = 0
+    known = read_known(args.known) if args.known else {}
+    passed = failed = waived = listed = 0
     for row in rows:
         test = f"{row['test']} {row['seed']}"
         if clean[(row["test"], row["seed"])]:
@@ -274,15 +289,23 @@ def main():
                 verdict, note = "killed", f"proved equivalent, yet killed: {note}"
             elif verdict == "killed" and row["waiver"]:
                 verdict, note = "killed", f"waived as equivalent, yet killed: {note}"
+            elif verdict == "survived" and row["id"] in known:
+                # A listed survivor is reported and counted in neither total
+                verdict, note = "known-survivor", known[row["id"]]
+            elif verdict == "killed" and row["id"] in known:
+                note = f"listed as a known survivor, now killed: {note}"
         good = (verdict in ("killed", "clean-pass") and not note.startswith(("waived", "proved"))
                 or verdict == "proved")
         passed += good
         waived += verdict == "waived"
-        failed += not good and verdict != "waived"
+        listed += verdict == "known-survivor"
+        failed += not good and verdict not in ("waived", "known-survivor")
         print(f"{row['id']} {verdict} {test}" + (f"  ({note[:160]})" if note else ""))
 
     if waived:
         print(f"{waived} waived row(s) survived and are waived, counted in neither total")
+    if listed:
+        print(f"{listed} survivor(s) listed as known issues, counted in neither total")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

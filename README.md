@@ -111,6 +111,7 @@ Every figure below was measured in this tree with the make target named.
 | Offset spurs with ideal coefficients, tones | -107.3 to -105.6 dBFS | path share -95, target -85 dBFS | `make test` (oracle) |
 | Image and offset spurs with ideal coefficients, -6 dBFS noise | -101.4 and -106.6 dBFS (residual fit) | -82 and -95 dBFS | `make test` (oracle) |
 | Image spurs with every lane at the range edge, ideal coefficients | -82.4 (alternating, 0.38 fs), -81.4 (alternating, 0.40 fs), -78.7 dBFS (pairs, 0.40 fs) | path share -82 dBFS | `make test` (oracle, two listed known issues) |
+| Planted faults, 42 rows | 35 killed, 1 proved equivalent, 2 waived as equivalent, 4 surviving (listed) | at most 2 waived | `make mutants` |
 | Cells, whole block | 71,411 | under 40,000 | `make synth` |
 | Cells, correction path and bank | 39,798 (lane 10,992, differentiator 15,456, skew product 11,913, input 578) and 4,090 | 30,000 together | `make synth` |
 | Cells, calibration side, sequencer and registers | 27,520 (capture 2,028, qualifier 1,458, lane sums 2,625, statistics 3,233, loop engine 14,947, sequencer 683, registers 2,548) | under 10,000 | `make synth` |
@@ -138,6 +139,7 @@ a few updates and do not yet measure spurs.
 | A legal period-4 pattern of gains, skews and ±31 LSB offsets leaves a -93.6 dBFS offset spur with host-loaded ideal coefficients, against the path's -95 dBFS share. | Found by the error-budget review. The truncated gain rows lose 0 to 2.2 units of 2^-6 LSB depending on the lane's Booth digits. The offset loop absorbs this in TRACK; no test covers the host-loaded case yet. |
 | The convergence and divergence monitors and the starvation counter are not built. | HEALTH_*.CONVERGED and DIVERGED read 0, IRQ_STATUS bits 0 to 6 and 9 are never set. |
 | No closed-loop RTL run measures spurs yet, and the power-cycle restore flow is not tested. | The loop tests compare every committed coefficient with the model over a few updates; the convergence sweep with FFT spur measurement of the RTL output is still to be built. |
+| Mutants M48 to M51 in the loop engine survive their test `loop_track 4101`. | The loop's tests compare every committed value with the model but do not yet reach these cases (a reset value, a program stage condition, a reset condition and a limb select). Listed in `dv/tests/known_issues.txt`; each needs a test or a proof. |
 | `tic_loop.sv` holds about 900 lines of logic. | Over the house guideline of about 600; its update program is one state machine. |
 | The lane-mean assertion on committed gains and skews covers only loops that learned without a clamped lane. | After a clamp that follows the zero-sum step the lane mean may legitimately leave ±16 LSB, as the calibration algorithm allows. |
 | STAT_M and STAT_COUNT are checked from their latest cycle only. | The model treats the specification's "from cycle n+8" as a bound, so a lane sum that changed a cycle early would not be caught. |
