@@ -482,7 +482,10 @@ k of each loop.
 Monitors and health
 ~~~~~~~~~~~~~~~~~~~
 
-The monitors of a loop change only in updates in which the loop learned.
+Each loop has two monitors, a convergence monitor and a divergence monitor.
+Both look only at updates in which the loop learned, and they take the
+results of such an update together with the other HEALTH fields, at the end
+of the commit cycle a. A monitor is a run counter and a flag:
 
 .. list-table::
    :header-rows: 1
@@ -491,14 +494,14 @@ The monitors of a loop change only in updates in which the loop learned.
    * - Field
      - Rule
    * - CONVERGED
-     - A run counter counts consecutive learned updates whose largest step
-       is below CONV_THRESHOLD and restarts at zero on a larger step. The
-       flag is high while the counter is at least CONV_COUNT.
+     - The run counter increments on a learned update whose largest step is
+       below CONV_THRESHOLD, and restarts at zero on any other learned
+       update. The flag then takes ``count >= CONV_COUNT`` with the new count.
    * - DIVERGED
-     - A run counter counts consecutive learned updates whose largest step is
-       above DIV_THRESHOLD or after which CLAMPED is set, and restarts on
-       any other learned update. The flag is high while the counter is at
-       least DIV_COUNT.
+     - The run counter increments on a learned update whose largest step is
+       above DIV_THRESHOLD or after which CLAMPED is set, and restarts at
+       zero on any other learned update. The flag then takes
+       ``count >= DIV_COUNT`` with the new count.
    * - CLAMPED
      - Some lane of the committed vector equals lo or hi.
    * - UPDATES
@@ -512,17 +515,31 @@ The monitors of a loop change only in updates in which the loop learned.
        LEARNED = 0 with REASON 2 from the cycle the mode in force leaves
        TRACK.
 
-The run counters saturate at 255. IRQ_STATUS.CONVERGED and DIVERGED are set
-on a rising edge of the flag. All monitor state is cleared by ``rst_n`` and by
-a soft reset.
+The run counters saturate at 255. The thresholds and counts are those taken
+when the update started, like every other configuration field. A flag
+changes only at a learned update, so a COUNT of 0 sets it at the next learned
+update, and a change of CONV_CFG or DIV_CFG between updates moves no flag.
+When a flag goes from 0 to 1, its IRQ_STATUS bit is set at the end of the
+same cycle a, together with UPDATE_DONE. A flag that falls sets nothing. All
+monitor state is cleared by ``rst_n`` and by a soft reset. A restore leaves
+it alone.
+
+As an example, with CONV_CFG at its reset value (threshold 64, count 4) a
+loop whose largest steps over its learned updates are 900, 70, 40, 12, 3 and
+20 reads CONVERGED = 0 after the first five and 1 after the sixth, and
+IRQ_STATUS.CONVERGED is set in the commit cycle of the sixth.
 
 Starvation
 ~~~~~~~~~~
 
-A counter runs in every cycle in which TRACK is in force and restarts when an
-accumulation starts. When it reaches ``STARVE_LIMIT * 1024`` cycles,
-IRQ_STATUS.STARVED is set and the counter restarts. Nothing else happens, so
-the accumulation goes on.
+The starvation counter counts cycles in which TRACK is in force. It is
+cleared by ``rst_n``, by a soft reset and in every cycle in which an
+accumulation starts (cycle r of *Start of an accumulation*, and the commit
+cycle a). In any other cycle with TRACK in force it increments, and when the
+incremented value reaches ``STARVE_LIMIT * 1024``, IRQ_STATUS.STARVED is set
+at the end of that cycle and the counter is cleared instead. Outside TRACK it
+holds. A STARVE_LIMIT of 0 never sets STARVED. Nothing else happens, so the
+accumulation goes on.
 
 Performance limits
 ------------------

@@ -30,7 +30,10 @@ module tic_loop
     output health_t [NumLoops-1:0] health,
     output logic [31:0] update_count,
     output logic [NumLoops-1:0][GearWidth-1:0] gear,
-    output logic update_done_event
+    output logic update_done_event,
+    output logic [NumLoops-1:0] converged_event,
+    output logic [NumLoops-1:0] diverged_event,
+    output logic starved_event
 );
 
   // done rises in cycle n_last + 42 and the update starts in n_last + 48.
@@ -83,6 +86,10 @@ module tic_loop
     logic [4:0] nyquist_shift;
     logic [4:0] dc_shift;
     logic [4:0] conc_shift;
+    logic [ThresholdWidth-1:0] conv_threshold;
+    logic [MonitorRunWidth-1:0] conv_count;
+    logic [ThresholdWidth-1:0] div_threshold;
+    logic [MonitorRunWidth-1:0] div_count;
   } update_cfg_t;
 
   loop_state_e state;
@@ -207,6 +214,10 @@ module tic_loop
       cfg.nyquist_shift <= cal_cfg.nyquist_shift;
       cfg.dc_shift <= cal_cfg.dc_shift;
       cfg.conc_shift <= cal_cfg.conc_shift;
+      cfg.conv_threshold <= cal_cfg.conv_threshold;
+      cfg.conv_count <= cal_cfg.conv_count;
+      cfg.div_threshold <= cal_cfg.div_threshold;
+      cfg.div_count <= cal_cfg.div_count;
     end
   end
 
@@ -1019,6 +1030,32 @@ module tic_loop
   assign commit_wait = seq.commit_req && !seq.commit_take;
   assign update_done_event = seq.commit_req && seq.commit_take;
 
+  // Monitors and starvation
+  logic [NumLoops-1:0] converged;
+  logic [NumLoops-1:0] diverged;
+
+  tic_monitor u_monitor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(ctrl.soft_reset),
+      .track(ctrl.track),
+      .acc_start(ctrl.acc_start),
+      .update_done(update_done_event),
+      .learn(learn),
+      .clamped(clamped),
+      .largest(largest),
+      .conv_threshold(cfg.conv_threshold),
+      .conv_count(cfg.conv_count),
+      .div_threshold(cfg.div_threshold),
+      .div_count(cfg.div_count),
+      .starve_limit(cal_cfg.starve_limit),
+      .converged(converged),
+      .diverged(diverged),
+      .converged_event(converged_event),
+      .diverged_event(diverged_event),
+      .starved_event(starved_event)
+  );
+
   // Health, gear and update count
   tic_loop_status u_status (
       .clk(clk),
@@ -1032,6 +1069,8 @@ module tic_loop
       .reason(reason),
       .clamped(clamped),
       .largest(largest),
+      .converged(converged),
+      .diverged(diverged),
       .step(cfg.step),
       .restore_step(cal_cfg.step),
       .health(health),
@@ -1043,8 +1082,6 @@ module tic_loop
   // so every lane RAM read of the loop is granted in its cycle
   logic unused_inputs;
   assign unused_inputs = ^{stat.ram_gnt, cal_cfg.log_windows, cal_cfg.qual_level,
-                           cal_cfg.agc_holdoff, cal_cfg.rx_holdoff, cal_cfg.starve_limit,
-                           cal_cfg.conv_threshold, cal_cfg.conv_count, cal_cfg.div_threshold,
-                           cal_cfg.div_count};
+                           cal_cfg.agc_holdoff, cal_cfg.rx_holdoff};
 
 endmodule

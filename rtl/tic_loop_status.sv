@@ -19,6 +19,8 @@ module tic_loop_status
     input reason_e [NumLoops-1:0] reason,
     input logic [NumLoops-1:0] clamped,
     input logic [NumLoops-1:0][StepWidth-1:0] largest,
+    input logic [NumLoops-1:0] converged,
+    input logic [NumLoops-1:0] diverged,
     input step_cfg_t [NumLoops-1:0] step,
     input step_cfg_t [NumLoops-1:0] restore_step,
 
@@ -115,16 +117,14 @@ module tic_loop_status
     end
   end
 
-  // The converged and diverged monitors belong to the monitor unit, so
-  // their fields read zero here
   always_comb begin
     for (int k = 0; k < NumLoops; k++) begin
       health[k] = '{
           last_step: last_step_q[k],
           update_count: updates_q[k],
           clamped: clamped_q[k],
-          diverged: 1'b0,
-          converged: 1'b0,
+          diverged: diverged[k],
+          converged: converged[k],
           reason: reason_q[k],
           learned: learned_q[k]
       };

@@ -149,6 +149,11 @@ package tic_pkg;
   localparam int unsigned ConcAverageBlocks = 1 << ConcBlocksLog;
   localparam int unsigned ConcMomentShift = 10;
 
+  // Monitors
+  localparam int unsigned ThresholdWidth = 16;
+  localparam int unsigned MonitorRunWidth = 8;
+  localparam int unsigned StarveLimitWidth = 24;
+
   // Loop engine accumulator operations
   typedef enum logic [2:0] {
     AccHold,
@@ -387,11 +392,11 @@ package tic_pkg;
     logic [4:0] conc_shift;
     logic [15:0] agc_holdoff;
     logic [15:0] rx_holdoff;
-    logic [23:0] starve_limit;
-    logic [15:0] conv_threshold;
-    logic [7:0] conv_count;
-    logic [15:0] div_threshold;
-    logic [7:0] div_count;
+    logic [StarveLimitWidth-1:0] starve_limit;
+    logic [ThresholdWidth-1:0] conv_threshold;
+    logic [MonitorRunWidth-1:0] conv_count;
+    logic [ThresholdWidth-1:0] div_threshold;
+    logic [MonitorRunWidth-1:0] div_count;
   } cal_cfg_t;
 
   // Configuration after reset, as chosen by the calibration study

@@ -64,6 +64,9 @@ module tic_top
   logic [31:0] update_count;
   logic [NumLoops-1:0][GearWidth-1:0] gear;
   logic update_done_event;
+  logic [NumLoops-1:0] converged_event;
+  logic [NumLoops-1:0] diverged_event;
+  logic starved_event;
 
   // APB pins
   assign apb.paddr = paddr;
@@ -186,11 +189,12 @@ module tic_top
       .health(loop_health),
       .update_count(update_count),
       .gear(gear),
-      .update_done_event(update_done_event)
+      .update_done_event(update_done_event),
+      .converged_event(converged_event),
+      .diverged_event(diverged_event),
+      .starved_event(starved_event)
   );
 
-  // The starvation counter belongs to the monitor unit, so STARVED and the
-  // monitor events stay low here
   always_comb begin
     cal_status = '0;
     cal_status.health = loop_health;
@@ -198,6 +202,9 @@ module tic_top
     cal_status.window_count = 32'(window_count);
     cal_status.gear = gear;
     cal_status.update_done_event = update_done_event;
+    cal_status.converged_event = converged_event;
+    cal_status.diverged_event = diverged_event;
+    cal_status.starved_event = starved_event;
   end
 
   logic unused_cal;
