@@ -99,3 +99,24 @@ bind tic_top tic_loop_checker u_loop_checker (
     .mac_adding(u_loop.u_calc.tag_add.valid),
     .acc_op(u_loop.op.acc_op)
 );
+
+bind tic_monitor tic_monitor_checker u_monitor_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .soft_reset(soft_reset),
+    .track(track),
+    .acc_start(acc_start),
+    .update_done(update_done),
+    .learn(learn),
+    .clamped(clamped),
+    .largest(largest),
+    .conv_threshold(conv_threshold),
+    .div_threshold(div_threshold),
+    .converged(converged),
+    .diverged(diverged),
+    .converged_event(converged_event),
+    .diverged_event(diverged_event),
+    .conv_run(conv_run),
+    .div_run(div_run),
+    .starved_event(starved_event)
+);
