@@ -62,6 +62,8 @@ Units
        range
    * - ``tic_loop_status``
      - Loop health, gear counts and UPDATE_COUNT
+   * - ``tic_monitor``
+     - Convergence and divergence monitors per loop, the starvation counter
    * - ``tic_clock_gate``
      - Clock gate wrapper: the platform's integrated clock gate in
        synthesis, a latch and an AND gate otherwise
@@ -388,9 +390,7 @@ Calibration side
 
 The calibration side watches the statistics tap in TRACK and gathers the
 statistics of one accumulation. The loop engine then reads them, writes a new
-shadow set and commits it, and the commit starts the next accumulation. The
-converged, diverged and starvation monitors are not built yet, so their
-health fields and interrupt bits read zero.
+shadow set and commits it, and the commit starts the next accumulation.
 
 The sequencer tells the calibration side three things through
 ``tic_cal_ctrl_if``: whether TRACK is in force, the soft reset pulse, and
@@ -653,6 +653,24 @@ write port to itself.
    * - ``restore_commit``
      - Decision cycle of a matching RESTORE, which sets each gear to its final
        value
+
+Monitors
+~~~~~~~~
+
+``tic_monitor`` sits beside the loop status inside the loop engine and sees
+the same update results in the commit cycle: which loops learned, their
+largest steps and clamp flags. Each loop has two 8-bit run counters and two
+flags, and a flag is written only in the commit cycle of an update in which
+its loop learned, so a change of CONV_CFG or DIV_CFG between updates moves
+nothing. The thresholds are the copies the engine took at the start of the
+update. The interrupt event of a flag is its rising edge, formed from the
+flag's next value in the same cycle, so IRQ_STATUS.CONVERGED and DIVERGED
+are set together with UPDATE_DONE.
+
+The starvation counter counts TRACK cycles in a 10-bit prescaler and a
+24-bit block count rather than one 34-bit counter, so the compare with
+STARVE_LIMIT is 24 bits wide. An accumulation start clears both, and so does
+the event itself. The whole unit is about a hundred flops.
 
 Arithmetic and clock gates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
