@@ -670,7 +670,7 @@ are set together with UPDATE_DONE.
 The starvation counter counts TRACK cycles in a 10-bit prescaler and a
 24-bit block count rather than one 34-bit counter, so the compare with
 STARVE_LIMIT is 24 bits wide. An accumulation start clears both, and so does
-the event itself. The whole unit is about a hundred flops.
+the event itself. The whole unit holds 88 flops.
 
 Arithmetic and clock gates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
