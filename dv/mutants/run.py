@@ -11,6 +11,9 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests"))
+from known import read_known  # noqa: E402
+
 ROOT = Path(__file__).resolve().parents[2]
 COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test", "seed", "waiver"]
 MAX_WAIVERS = 2
@@ -52,18 +55,6 @@ def proof_job(row):
     if not row["waiver"].startswith(PROOF_TAG):
         return None
     return row["waiver"][len(PROOF_TAG):].split(",")[0].strip()
-
-
-def read_known(path):
-    """Rows named by the known-issues list's mutant lines, with their reasons."""
-    known = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            entry, _, reason = line.partition("#")
-            words = entry.split()
-            if len(words) == 2 and words[0] == "mutant":
-                known[words[1]] = reason.strip()
-    return known
 
 
 def read_testlist(path):
@@ -273,7 +264,7 @@ def main():
         clean = clean.result()
         planted = {name: future.result() for name, future in planted.items()}
 
-    known = read_known(args.known) if args.known else {}
+    known = read_known(args.known, "mutant") if args.known else {}
     passed = failed = waived = listed = 0
     for row in rows:
         test = f"{row['test']} {row['seed']}"

@@ -13,10 +13,12 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests"))
 
 import converter as cv  # noqa: E402
 import correction as cr  # noqa: E402
 import spurs as sp  # noqa: E402
+from known import read_known  # noqa: E402
 
 # The path's own share of the spur budget with ideal coefficients, 10 dB
 # under the requirement targets of -72 dBFS for images and -85 dBFS for
@@ -312,17 +314,6 @@ def describe(case: Case) -> str:
     return f"{verdict} {title}: " + "; ".join(case.figures) + detail
 
 
-def read_known(path: Path) -> dict:
-    """Case names of the known-issues list's oracle lines, with their reasons."""
-    known = {}
-    for line in path.read_text().splitlines():
-        entry, _, reason = line.partition("#")
-        words = entry.split()
-        if len(words) == 2 and words[0] == "oracle":
-            known[words[1]] = reason.strip()
-    return known
-
-
 def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim", type=Path, help="Verilator harness binary")
@@ -348,7 +339,7 @@ def main() -> int:
     print(f"device {device_name}, {args.words} words per case, range-edge mismatch seed {args.seed}")
     print("coefficients " + " ".join(str(v) for v in coefficients.as_list()))
 
-    known = read_known(args.known) if args.known else {}
+    known = read_known(args.known, "oracle") if args.known else {}
     lines = []
     passed = failed = expected = 0
     for case in build_cases(args.words, args.seed):
