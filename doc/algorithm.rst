@@ -515,7 +515,9 @@ of the commit cycle a. A monitor is a run counter and a flag:
        LEARNED = 0 with REASON 2 from the cycle the mode in force leaves
        TRACK.
 
-The run counters saturate at 255. The thresholds and counts are those taken
+The run counters saturate at 255. The largest step is compared with the
+thresholds before LAST_STEP's saturation at 65535, so with leakage a step of
+up to 67,582 exceeds every DIV_THRESHOLD. The thresholds and counts are those taken
 when the update started, like every other configuration field. A flag
 changes only at a learned update, so a COUNT of 0 sets it at the next learned
 update, and a change of CONV_CFG or DIV_CFG between updates moves no flag.
@@ -532,14 +534,17 @@ IRQ_STATUS.CONVERGED is set in the commit cycle of the sixth.
 Starvation
 ~~~~~~~~~~
 
-The starvation counter counts cycles in which TRACK is in force. It is
-cleared by ``rst_n``, by a soft reset and in every cycle in which an
-accumulation starts (cycle r of *Start of an accumulation*, and the commit
-cycle a). In any other cycle with TRACK in force it increments, and when the
-incremented value reaches ``STARVE_LIMIT * 1024``, IRQ_STATUS.STARVED is set
-at the end of that cycle and the counter is cleared instead. Outside TRACK it
-holds. A STARVE_LIMIT of 0 never sets STARVED. Nothing else happens, so the
-accumulation goes on.
+The starvation counter counts cycles in which TRACK is in force, in blocks
+of 1024 cycles. It is cleared by ``rst_n``, by a soft reset and in every
+cycle in which an accumulation starts (cycle r of *Start of an
+accumulation*, and the commit cycle a). In any other cycle with TRACK in
+force it counts. When a block completes and the number of completed blocks,
+this one included, is at least STARVE_LIMIT, IRQ_STATUS.STARVED is set at the
+end of that cycle and the counter is cleared instead. With an unchanged
+STARVE_LIMIT the event comes in the cycle in which the count reaches
+``STARVE_LIMIT * 1024``, and a limit lowered below the count fires at the end
+of the current block. Outside TRACK the counter holds. A STARVE_LIMIT of 0
+never sets STARVED. Nothing else happens, so the accumulation goes on.
 
 Performance limits
 ------------------

@@ -95,7 +95,7 @@ module tic_monitor
 
   assign block_end = track && starve_cycles == '1;
   assign starved_event = block_end && !soft_reset && !acc_start && starve_limit != '0 &&
-      starve_blocks + 1'b1 == starve_limit;
+      starve_blocks >= starve_limit - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset || acc_start || starved_event) begin
