@@ -220,7 +220,10 @@ WINDOW_COUNT shows the windows of the accumulation in progress. It holds N
 from the end of the accumulation until the next one starts in cycle a, and
 reads zero from cycle a+1. A soft reset during the update discards it.
 
-An update always commits, even when all three loops are frozen.
+An update always commits, even when all three loops are frozen. An
+accumulation that has ended but whose update has not yet started in cycle
+n_last + 48 is discarded when TRACK is left before that cycle, and no update
+is made for it.
 LOG_WINDOWS and QUAL_LEVEL are taken when an accumulation starts, and every
 other configuration field when its update starts, in cycle n_last + 48.
 
@@ -380,7 +383,8 @@ The skew loop uses a gain-compensated pair statistic. For l = 0..14:
    n[l]   = e[l] >>> (lead(mP * (mP - mR)) + E - 20)
 
 For a tone, ``R[l] - (SR/SP) (P[l] + P[l+1]) / 2`` depends on the delay
-difference of lanes l and l+1 but not on their gains, and the window-phase
+difference of lanes l and l+1 and, to first order, not on their gains (two
+neighbours at +3 % and -3 % leave about 17,000 LSB of n[l] at 0.02 fs), and the window-phase
 noise that swamps the plain form ``R[l] - SR/16`` is reduced by sin²w.
 q[l] is that quantity times 2 mP. The prefix sum turns the differences into
 lane delays relative to lane 0, and pm removes their mean. R[15], the pair of
@@ -391,7 +395,9 @@ The normaliser ``mP (mP - mR) 2^E`` stands for P-bar (P-bar - R-bar), which
 follows the estimator's sensitivity ``w sin w`` within a factor of 0.8 to 2
 over the band. The gain of the skew loop is therefore 0.4 to 2 times its gain
 at low frequency, including the leading-one factor. The near-DC test keeps
-``mP - mR`` positive whenever the loop learns.
+``mP - mR`` positive whenever the loop learns, as long as DC_SHIFT is at most
+24. Larger DC_SHIFT values are reserved, because with a strong DC input they
+let the loop learn with ``mP - mR = 0``.
 
 The products A and B and ``mP (mP - mR)`` are formed by the shared multiplier
 in 13-bit limbs, about 20 multiplier cycles per lane. The engine borrows the
@@ -426,7 +432,7 @@ offset lanes 0 to 15, gain lanes 0 to 15, skew lanes 0 to 15, and then
    d[l] = s << (SHIFT - 16)         SHIFT > 16
 
 A loop that does not learn does not step the LFSR. The dither makes the
-expected step exactly ``n / 2^SHIFT``. Without it the rounding towards minus
+expected step ``n / 2^SHIFT`` to within 2^-16. Without it the rounding towards minus
 infinity leaves a dead band of 2^SHIFT coefficient LSB, one input LSB for the
 offset loop at SHIFT 6, and a loop with little noise on its statistics stalls
 on a lane pattern inside that band. The offset loop is the one at risk,
