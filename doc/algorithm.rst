@@ -383,8 +383,7 @@ The skew loop uses a gain-compensated pair statistic. For l = 0..14:
    n[l]   = e[l] >>> (lead(mP * (mP - mR)) + E - 20)
 
 For a tone, ``R[l] - (SR/SP) (P[l] + P[l+1]) / 2`` depends on the delay
-difference of lanes l and l+1 and, to first order, not on their gains (two
-neighbours at +3 % and -3 % leave about 17,000 LSB of n[l] at 0.02 fs), and the window-phase
+difference of lanes l and l+1 and, to first order, not on their gains, and the window-phase
 noise that swamps the plain form ``R[l] - SR/16`` is reduced by sin²w.
 q[l] is that quantity times 2 mP. The prefix sum turns the differences into
 lane delays relative to lane 0, and pm removes their mean. R[15], the pair of
