@@ -316,3 +316,144 @@ it.
      - low
      - With the minimax K the band is symmetric, and the text gives it.
      - Model self-test (K and flatness)
+
+Loop update
+-----------
+
+The loop's estimators, tests, steps, zero-sum rule, gear schedule, monitors
+and starvation counter (*Pecos-TIADC calibration algorithm*, Update) were
+reviewed by a reviewer who had no part in them and got only the requirements
+and the algorithm document. The reviewer worked the cases with exact-integer
+and double-precision scripts of their own. L1, L2, L3 and L7 rest on the
+reviewer's loop model with window-phase noise, which agrees with the study's
+step sizes, and still have to be confirmed with ``make study``. About thirty
+further cases held, among them the estimator's sign and scale, every word
+width at 2^16 windows, every test threshold, the zero-sum edge cases at
+T = -1 and T at its largest, the gear schedule with GEAR_UPDATES = 0 and
+SHIFT_START above SHIFT_FINAL, the monitor example and the races of the
+snapshot lock with the loop commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - The skew loop learns at 0.02 to 0.05 fs, where its normaliser divides
+       by about w²/2 and the per-update noise of n[l] is 6 to 20 times that at
+       0.13 fs. A set converged at 0.13 fs wanders by about 0.5 to 0.9 ps rms
+       at the final gear, and a later tone at 0.40 fs sees a -47 dBFS image
+       for hundreds of updates.
+     - high
+     - Not fixed. Candidates are a skew step scaled with the estimator's
+       sensitivity below a corner frequency, or a skew freeze below about
+       0.03 fs (near DC is the k = 0 case of k·fs/16, which the requirements
+       name). Listed in the known issues.
+     - Review calculation; the three-tone sequence is still to be added to
+       ``make study`` and the sweep
+   * - L2
+     - The zero-sum step subtracts the floor mean from clamped lanes too. With
+       lanes 13 to 15 of the gain vector at 2047 and n = +2100 at SHIFT 1,
+       the other lanes stepping by -242 or -243, the committed vector sums to
+       -593, a lane mean of -37 LSB, against the requirements' 16 LSB. In the
+       reviewer's model pull-in from range-edge mismatch passes 16 LSB in
+       about a quarter of the runs.
+     - high
+     - Not fixed. Repeating the (T, m, rest, clamp) pass brings the case to
+       under 1 LSB; the program needs the cycles for it. Listed in the known
+       issues. The bound checker's lane-mean assertion is limited to updates
+       without a clamped lane for this reason.
+     - Review calculation; no test yet
+   * - L3
+     - The remainder of the zero-sum step always goes to the lowest lanes, so
+       lane 0 is pushed down and lane 15 up in nearly every update. The
+       standing bias gives an offset spur of about -89.8 dBFS and a skew
+       image of about -80 dBFS at 0.40 fs.
+     - medium
+     - Not fixed. Rotating the start lane with the update count removes it in
+       the reviewer's model. Both figures are inside the targets. Listed in
+       the known issues.
+     - Review calculation
+   * - L4
+     - The offset test compares the absolute offset estimate with 40 LSB. A
+       host-loaded set with a common offset of 40.6 LSB in every lane fires
+       it in every update, so the offset loop never learns and never removes
+       the common part.
+     - medium
+     - Not fixed. The test should use ``16 o[l] - SO``, the offset relative
+       to the lane mean. Listed in the known issues.
+     - Review calculation
+   * - L5
+     - The correction range (±32 LSB, ±3 %, ±1 ps) is met relative to the
+       lane mean. One lane at +32 LSB and fifteen at -32 LSB read 60 LSB
+       apart, and a converter whose lanes spread over the whole absolute
+       range needs gains beyond the ±3.12 % field.
+     - medium
+     - By design, errors are taken against the lane mean and the common
+       part is not an interleaving error. The interface specification states
+       the range as relative to the lane mean.
+     - Documentation
+   * - L6
+     - A mode change that takes effect between the last window and the update
+       start (n_last to n_last + 47) was undefined: the update could run and
+       commit outside TRACK.
+     - medium
+     - The algorithm document now says that such an accumulation is
+       discarded and no update is made, which is what the model does.
+     - Specification; no test places the change in that range yet
+   * - L7
+     - A soft reset in TRACK clears the gear counts, so the next updates step
+       a converged set at SHIFT 1, and the gain image rises from about -90 to
+       -54 dBFS for tens of updates.
+     - medium
+     - Not changed. The soft reset is specified as a restart of calibration,
+       and a host that wants to keep a calibrated set and its gears uses
+       SNAPSHOT and RESTORE. Setting the gears to final on a soft reset is
+       the alternative if the customer prefers it.
+     - ``loop_soft_reset`` (GEAR after a soft reset)
+   * - L8
+     - A SOFT_RESET whose access phase is in cycle a - 1 acts at the end of
+       the loop's commit cycle a. The order of UPDATE_DONE, the monitor
+       events and the clearing at that edge is not given.
+     - low
+     - Not fixed. Extending the commit hold to CMD writes in cycle a - 1
+       removes the case.
+     - No test yet
+   * - L9
+     - With DC_SHIFT of 25 or more and a strong DC input the skew loop can
+       learn with ``mP - mR = 0``, and its normaliser is then undefined.
+     - low
+     - DC_SHIFT values above 24 are reserved in the algorithm document.
+     - Specification
+   * - L10
+     - The monitors compare a step that can exceed 65535 (STEP_MAX 65535 with
+       leakage) with 16-bit thresholds, and the text did not say whether
+       LAST_STEP's saturation comes first.
+     - low
+     - The monitors see the unsaturated step, and the text says so.
+     - Specification
+   * - L11
+     - "When the count reaches STARVE_LIMIT · 1024" never happens if the host
+       lowers the limit below the count.
+     - low
+     - The counter counts blocks of 1024 cycles and fires at the end of a
+       block once at least STARVE_LIMIT blocks are counted.
+     - Specification; ``starve`` covers the unchanged limit
+   * - L12
+     - Leakage is floored like the step, so ``c >>> LEAK_SHIFT`` is -1 for
+       every small negative coefficient and 0 for a small positive one. Light
+       leakage pulls small negative coefficients up by one LSB per update and
+       leaves positive ones alone.
+     - low
+     - None. LEAK_SHIFT is 0 by default.
+     - Review calculation
+   * - L13
+     - The skew statistic is free of lane gains only to first order, and the
+       dithered step is exact only to within 2^-16.
+     - low
+     - Wording corrected.
+     - Review calculation

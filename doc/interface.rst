@@ -145,7 +145,11 @@ Number formats
 
 Ts is the converter's sample period, 1/5.76 GHz = 173.6 ps, so one skew LSB is
 about 0.689 fs. The coefficient ranges cover the specified correction range of
-±32 LSB offset, ±3% gain and ±1 ps skew with margin at both ends.
+±32 LSB offset, ±3% gain and ±1 ps skew with margin at both ends. The range
+is that of each lane's error relative to the mean of the sixteen lanes,
+because calibration takes its errors against the lane mean and leaves the
+common offset, gain and delay alone. Lanes spread over the whole range in
+absolute terms can lie up to twice as far apart.
 
 Correction path
 ---------------
