@@ -176,17 +176,20 @@ the loaded mismatch to remove. The model computes every update bit-exactly
 and the harness compares the outputs, the commit window, STATUS and every
 register read in every cycle. Between the last window and the commit the
 loop engine may read the bank and write the shadow values in any order, so
-SHADOW reads there are not compared, coefficient transfers may be held, and
-HEALTH_* and GEAR are not compared until the commit, except that REASON must
-read 9 while the commit waits. After every
-update the test reads UPDATE_COUNT, GEAR, STATUS, the three HEALTH registers
-and both banks, and checks without the model that every learned vector sums
-to zero unless CLAMPED is set, that no lane moved by more than twice
-LAST_STEP plus one, that a frozen loop's values are unchanged, that UPDATES
-counts the learned updates and that GEAR follows the reset schedule. The
-converged and diverged monitors and the starvation counter are not in the
-model yet, so the tests set CONV_CFG, DIV_CFG and STARVE_LIMIT so that none
-of them can fire.
+SHADOW reads there are not compared and coefficient transfers may be held.
+HEALTH_* and GEAR change exactly at the end of the commit cycle and are
+compared in every cycle, except REASON in the one cycle in which a commit
+starts to wait for the snapshot lock. REASON must then read 9 while the
+commit waits. After every update the test reads UPDATE_COUNT, GEAR, STATUS,
+IRQ_STATUS, the three HEALTH registers and both banks, and checks without
+the model that every learned vector sums to zero unless CLAMPED is set, that
+no lane moved by more than twice LAST_STEP plus one, that a frozen loop's
+values are unchanged, that UPDATES counts the learned updates and that GEAR
+follows the reset schedule. It also runs the two monitors of each loop from
+LAST_STEP and CLAMPED with the CONV_CFG and DIV_CFG in force when the update
+started, and checks CONVERGED, DIVERGED and their IRQ_STATUS bits against
+them, which it then clears. The monitors and the starvation counter run at
+their reset configuration in these tests.
 
 .. list-table::
    :header-rows: 1
@@ -230,6 +233,81 @@ of them can fire.
        bank holds them too and UPDATE_COUNT reads 0. Before these,
        WINDOW_COUNT reads N when taken in cycle a and 0 from a+1 (one seed
        reads it in a and a+3, the other in a-2 and a+1)
+
+Monitors, interrupt and starvation
+----------------------------------
+
+These tests use the tone source of the loop tests and its per-update checks.
+Where a test wants a loop to settle in a few updates, it loads a small lane
+pattern (about 2 LSB, 0.1 % and 0.05 ps) and sets GEAR_UPDATES to 0, so every
+loop steps in its final gear from the first update, and it uses a tone at
+0.21 fs, where the skew loop's steps settle below the convergence threshold
+as well. The harness compares every register read, ``irq`` and the outputs
+with the model as in every other test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it shows
+   * - ``monitor_step``
+     - The offset loop (SHIFT_FINAL 2) reports CONVERGED on a small mismatch
+       at the reset CONV_CFG and DIV_CFG. An 8 LSB offset step on one lane
+       of the converter then makes CONVERGED fall in the next update with no
+       interrupt bit, and it rises again within 12 updates. At both rises
+       IRQ_STATUS.CONVERGED reads 0 when taken in the commit cycle a and 1
+       when taken in a+3.
+   * - ``monitor_diverge``
+     - One converter lane whose gain moves against twice its gain coefficient
+       drives the gain loop to the lower end of its range. DIVERGED rises
+       after eight clamped updates at the reset DIV_CFG, with
+       IRQ_STATUS.DIVERGED from a+1 and ``irq`` (enabled for the diverged
+       bits only) first high in a+2. Once cleared, ``irq`` stays low in the
+       next clamped update, because the flag does not rise again.
+   * - ``monitor_quiet``
+     - Twelve updates in the final gears at the reset thresholds: every loop
+       converges within the first half and keeps CONVERGED to the end, and
+       no loop reports DIVERGED. CONV_CFG is then written with a threshold
+       of 0 during an update. No flag moves at the write or in that update,
+       and the next update clears CONVERGED of every loop without an
+       interrupt.
+   * - ``irq_same_cycle``
+     - With both COUNT fields at 0, each learned update after a soft reset
+       raises both monitor bits of every loop together with UPDATE_DONE. A
+       W1C of those bits completing in cycle a leaves them set, one in a-1
+       does too (the events of a set them again), and one in a+1 clears them.
+       STARVED at STARVE_LIMIT 1 behaves the same way: a W1C in the cycle of
+       the event leaves it set, one in the cycle after clears it and one in
+       the cycle before does not stop the event.
+   * - ``starve``
+     - STARVE_LIMIT of 1 to 3 in TRACK with the receive window closed:
+       ``irq`` (enabled for STARVED only) rises exactly two cycles after the
+       end of every cycle r + k × STARVE_LIMIT × 1024 and at no other time.
+       The count restarts with a soft reset in mid-count and with entering
+       TRACK again, holds no event in FREEZE, and follows a larger limit
+       written while it runs. With a limit of 256 a full accumulation and
+       its commit in cycle a lie inside one period, and STARVED comes at
+       a + 262,144. STARVE_LIMIT 0 never sets it.
+   * - ``monitor_reset``
+     - With CONVERGED set on every learned update and DIVERGED on the second
+       in a row, a soft reset in mid-accumulation and later ``rst_n`` in
+       mid-run. A read set up in the first cycle after each completes in its
+       usual two cycles, and every HEALTH field, UPDATE_COUNT, WINDOW_COUNT,
+       GEAR and STATUS reads its cleared value, IRQ_STATUS unchanged by the
+       soft reset and zero after ``rst_n``, and CONV_CFG, DIV_CFG and
+       STARVE_LIMIT their reset values after ``rst_n``. The next update after
+       each reset raises CONVERGED again and leaves DIVERGED low, so the run
+       counters were cleared.
+   * - ``power_cycle``
+     - All three loops converged, a SNAPSHOT of the active set with SNAP_CRC
+       equal to an independent CRC, then ``rst_n``. In FOREGROUND an image
+       with one coefficient changed and one with a changed CRC are refused
+       with RESTORE_ERROR and both banks left at zero. The good image is
+       committed, an independent reference path checks every output word
+       against it from input word a+49 of the RESTORE in cycle a, GEAR reads
+       the final gear of every loop, and the next two updates in TRACK step
+       every loop by less than 64, the converged scale.
 
 Unit testbenches
 ----------------

@@ -176,6 +176,15 @@ LaneErrors skew_errors(const StatSums& sums) {
   return n;
 }
 
+// Monitors
+
+bool monitor_update(Monitor& monitor, bool hit, uint32_t count) {
+  const bool before = monitor.flag;
+  monitor.run = hit ? std::min(monitor.run + 1, kMonitorRunMax) : 0;
+  monitor.flag = monitor.run >= count;
+  return monitor.flag && !before;
+}
+
 // Steps
 
 uint16_t dither_lfsr_step(uint16_t state) {
@@ -285,12 +294,15 @@ void LoopEngine::clear_calibration() {
   gears_ = {};
   lfsr_ = kDitherSeed;
   update_count_ = 0;
+  starve_count_ = 0;
 }
 
 uint32_t LoopEngine::health(int loop) const {
   const Health& h = health_[loop];
   uint32_t value = h.learned ? TIC_HEALTH_LEARNED : 0u;
   value |= (h.reason << TIC_HEALTH_REASON_LSB) & TIC_HEALTH_REASON_MASK;
+  if (h.converged.flag) value |= TIC_HEALTH_CONVERGED;
+  if (h.diverged.flag) value |= TIC_HEALTH_DIVERGED;
   if (h.clamped) value |= TIC_HEALTH_CLAMPED;
   value |= h.updates << TIC_HEALTH_UPDATES_LSB;
   value |= h.last_step << TIC_HEALTH_LAST_STEP_LSB;
@@ -307,12 +319,8 @@ bool LoopEngine::bank_port_bounded(uint64_t cycle) const {
 
 bool LoopEngine::shadow_open(uint64_t cycle) const { return bank_port_bounded(cycle); }
 
-bool LoopEngine::health_open(uint64_t cycle) const {
-  return start_ != kNever && cycle >= start_ && cycle <= health_until_;
-}
-
-bool LoopEngine::reason_waiting(uint64_t cycle) const {
-  return wait_from_ != kNever && cycle >= wait_from_ && cycle <= health_until_;
+bool LoopEngine::reason_open(uint64_t cycle) const {
+  return wait_from_ != kNever && cycle + 1 == wait_from_;
 }
 
 void LoopEngine::compute(const Inputs& inputs, CoefBank& bank) {
@@ -342,22 +350,45 @@ void LoopEngine::commit(uint64_t cycle) {
     h.last_step = std::min(result_.largest_step[loop], kLastStepMax);
     h.clamped = result_.clamped[loop];
     advance_gear(gears_[loop], config_.step[loop]);
+
+    // Monitors, with the thresholds and counts of the update's start
+    const uint32_t step = result_.largest_step[loop];
+    if (monitor_update(h.converged, step < config_.conv_threshold, config_.conv_count)) {
+      irq_events_ |= TIC_IRQ_CONVERGED(loop);
+    }
+    if (monitor_update(h.diverged, step > config_.div_threshold || h.clamped,
+                       config_.div_count)) {
+      irq_events_ |= TIC_IRQ_DIVERGED(loop);
+    }
   }
   commit_ = cycle;
   commit_end_ = cycle + kCommitWindowCycles;
-  health_until_ = cycle;
+}
+
+void LoopEngine::count_starvation(const Inputs& inputs) {
+  if (inputs.soft_reset || inputs.started) {
+    starve_count_ = 0;
+    return;
+  }
+  if (!inputs.track) return;
+  const uint64_t limit = uint64_t{inputs.config.starve_limit} * kStarveUnit;
+  ++starve_count_;
+  if (limit != 0 && starve_count_ >= limit) {
+    irq_events_ |= TIC_IRQ_STARVED;
+    starve_count_ = 0;
+  }
 }
 
 bool LoopEngine::clock(uint64_t cycle, const Inputs& inputs, CoefBank& bank) {
   const Statistics& stats = *inputs.statistics;
   irq_events_ = 0;
+  count_starvation(inputs);
 
   // A soft reset discards the update in flight and clears the calibration
   // state. The shadow reload of the same edge is exact from the next cycle.
   if (inputs.soft_reset) {
     if (phase_ != Phase::kIdle && phase_ != Phase::kCommitting) {
       shadow_until_ = std::min(shadow_until_, cycle);
-      health_until_ = std::min(health_until_, cycle);
     }
     clear_calibration();
     return false;
@@ -383,7 +414,6 @@ bool LoopEngine::clock(uint64_t cycle, const Inputs& inputs, CoefBank& bank) {
         last_window_ = stats.last_window();
         start_ = cycle + 1;
         shadow_until_ = last_window_ + kLoopCommitDelay - 1;
-        health_until_ = kNever;
         wait_from_ = kNever;
         commit_ = kNever;
         ++updates_started_;

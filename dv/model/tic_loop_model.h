@@ -31,6 +31,10 @@ constexpr int kDitherBits = 16;
 constexpr uint32_t kLastStepMax = 65535;
 constexpr uint32_t kUpdatesMax = 255;
 
+// Monitors and starvation
+constexpr uint32_t kMonitorRunMax = 255;
+constexpr uint64_t kStarveUnit = 1024;
+
 // Reasons of the health registers
 enum Reason : uint32_t {
   kReasonLearned = 0,
@@ -66,6 +70,11 @@ struct LoopConfig {
   uint32_t nyquist_shift = 6;
   uint32_t dc_shift = 8;
   uint32_t conc_shift = 2;
+  uint32_t conv_threshold = 64;
+  uint32_t conv_count = 4;
+  uint32_t div_threshold = 1024;
+  uint32_t div_count = 8;
+  uint32_t starve_limit = 8192;
 
   // From the raw register values, indexed by register offset
   template <typename Read>
@@ -77,6 +86,17 @@ struct Gear {
   uint32_t k = 0;
   uint32_t u = 0;
 };
+
+// Run counter and flag of a convergence or divergence monitor
+struct Monitor {
+  uint32_t run = 0;
+  bool flag = false;
+};
+
+// A learned update seen by a monitor: the run grows on a hit and restarts
+// otherwise, and the flag follows the new run. Returns true when the flag
+// rose.
+bool monitor_update(Monitor& monitor, bool hit, uint32_t count);
 
 // Position of the leading one of a positive value; zero for zero
 int lead(Wide value);
@@ -151,14 +171,15 @@ UpdateResult compute_update(const StatSums& sums, uint32_t log_windows, const Lo
 // may write them in any order up to cycle n_last + 1023, so shadow_open()
 // tells when the SHADOW registers are not fixed. The commit takes effect in
 // cycle a, which the statistics decide, and UPDATE_COUNT, UPDATE_DONE, the
-// health fields and the gear counts take their new values at the edge that
-// ends cycle a. The specification does not say when in the update the
-// health fields and GEAR change, so health_open() leaves them unchecked from
-// n_last + 48 to a, except for REASON 9 while the commit waits.
+// health fields with the monitors, their IRQ_STATUS bits and the gear
+// counts take their new values at the edge that ends cycle a.
 //
-// The converged and diverged monitors and the starvation counter are not
-// built yet. CONVERGED, DIVERGED and their IRQ bits and STARVED stay at
-// their reset values, so tests must keep those monitors from firing.
+// REASON reads 9 from the cycle after n_last + 1024 while the commit waits
+// for the snapshot lock. Whether it already reads 9 in cycle n_last + 1024
+// is not fixed, so reason_open() leaves that one cycle unchecked.
+//
+// The starvation counter counts at every edge that ends a cycle in TRACK
+// and restarts at every edge at which an accumulation starts.
 class LoopEngine {
  public:
   struct Inputs {
@@ -166,6 +187,7 @@ class LoopEngine {
     bool track = false;        // TRACK in force in this cycle
     bool track_next = false;   // TRACK in force after this edge
     bool soft_reset = false;   // a soft reset acts at this edge
+    bool started = false;      // an accumulation starts at this edge
     bool restore_match = false;
     bool snap_lock = false;    // STATUS.SNAP_LOCK in this cycle
     LoopConfig config;         // as it stands in this cycle
@@ -196,8 +218,7 @@ class LoopEngine {
   // Bounds of the last update, by the cycle in which a read takes its data
   bool bank_port_bounded(uint64_t cycle) const;
   bool shadow_open(uint64_t cycle) const;
-  bool health_open(uint64_t cycle) const;
-  bool reason_waiting(uint64_t cycle) const;
+  bool reason_open(uint64_t cycle) const;
 
   // Introspection for tests
   uint16_t lfsr() const { return lfsr_; }
@@ -206,6 +227,9 @@ class LoopEngine {
   uint64_t update_start() const { return start_; }
   uint64_t commit_cycle() const { return commit_; }
   uint64_t updates_started() const { return updates_started_; }
+  uint64_t starve_count() const { return starve_count_; }
+  const Monitor& converged(int loop) const { return health_[loop].converged; }
+  const Monitor& diverged(int loop) const { return health_[loop].diverged; }
 
  private:
   enum class Phase { kIdle, kStarting, kComputed, kCommitting };
@@ -217,9 +241,12 @@ class LoopEngine {
     bool clamped = false;
     uint32_t updates = 0;
     uint32_t last_step = 0;
+    Monitor converged;
+    Monitor diverged;
   };
 
   void clear_calibration();
+  void count_starvation(const Inputs& inputs);
   void compute(const Inputs& inputs, CoefBank& bank);
   void commit(uint64_t cycle);
 
@@ -229,6 +256,7 @@ class LoopEngine {
   uint16_t lfsr_ = kDitherSeed;
   uint32_t update_count_ = 0;
   uint32_t irq_events_ = 0;
+  uint64_t starve_count_ = 0;
   UpdateResult result_;
   LoopConfig config_;
 
@@ -236,7 +264,6 @@ class LoopEngine {
   uint64_t last_window_ = 0;
   uint64_t start_ = kNever;
   uint64_t shadow_until_ = 0;
-  uint64_t health_until_ = 0;
   uint64_t wait_from_ = kNever;
   uint64_t commit_ = kNever;
   uint64_t commit_end_ = 0;
@@ -268,6 +295,13 @@ LoopConfig LoopConfig::from_registers(Read read) {
   config.nyquist_shift = bits(freeze, TIC_FREEZE_NYQUIST_SHIFT_LSB, 5);
   config.dc_shift = bits(freeze, TIC_FREEZE_DC_SHIFT_LSB, 5);
   config.conc_shift = bits(freeze, TIC_FREEZE_CONC_SHIFT_LSB, 5);
+  const uint32_t conv = read(TIC_REG_CONV_CFG);
+  const uint32_t diverge = read(TIC_REG_DIV_CFG);
+  config.conv_threshold = bits(conv, TIC_MONITOR_THRESHOLD_LSB, 16);
+  config.conv_count = bits(conv, TIC_MONITOR_COUNT_LSB, 8);
+  config.div_threshold = bits(diverge, TIC_MONITOR_THRESHOLD_LSB, 16);
+  config.div_count = bits(diverge, TIC_MONITOR_COUNT_LSB, 8);
+  config.starve_limit = bits(read(TIC_REG_STARVE_LIMIT), 0, 24);
   return config;
 }
 

@@ -213,6 +213,7 @@ void Model::tick() {
   s.statistics.clock(now, capture);
 
   loop.track_next = capture.track_next;
+  loop.started = s.statistics.started();
   loop.restore_match = events.restore_match;
   if (s.loop.clock(now, loop, s.bank)) s.sequencer.start_loop_commit();
   s.calibration.irq_events = s.loop.irq_events();
@@ -274,14 +275,11 @@ Model::ReadBound Model::read_bound(uint32_t offset, uint64_t taken) const {
     return bound;
   }
 
-  // Health and gear change at some point of the update, and REASON reads 9
-  // while the commit waits
+  // REASON may or may not read 9 in the cycle the commit starts to wait
   const bool health = offset == TIC_REG_HEALTH_OFFSET ||
                       offset == TIC_REG_HEALTH_GAIN ||
                       offset == TIC_REG_HEALTH_SKEW;
-  if ((health || offset == TIC_REG_GEAR) && loop.health_open(taken)) {
-    bound.mask = health && loop.reason_waiting(taken) ? TIC_HEALTH_REASON_MASK : 0u;
-  }
+  if (health && loop.reason_open(taken)) bound.mask = ~TIC_HEALTH_REASON_MASK;
   return bound;
 }
 

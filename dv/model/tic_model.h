@@ -68,12 +68,13 @@ class LoopEngine;
 // reads are held exactly from a+1 to a+48) and its commit are exact.
 //
 // The loop engine is modelled per update (see LoopEngine). Its commit, the
-// commit window, UPDATE_BUSY, UPDATE_COUNT and UPDATE_DONE are exact. While
-// an update runs, from n_last + 48 to n_last + 1023, the engine may read the
+// commit window, UPDATE_BUSY, UPDATE_COUNT, HEALTH_*, GEAR, the monitors,
+// the starvation counter and their IRQ_STATUS bits are exact. While an
+// update runs, from n_last + 48 to n_last + 1023, the engine may read the
 // bank at any time, so coefficient transfers are bounded as in the snapshot
-// walk, and the SHADOW registers are open while it writes them. HEALTH_* and
-// GEAR are open from n_last + 48 until the commit, except that REASON reads
-// 9 while the commit waits. read_bound() gives these bounds.
+// walk, and the SHADOW registers are open while it writes them. REASON is
+// open in the one cycle in which a commit starts to wait for the snapshot
+// lock. read_bound() gives these bounds.
 //
 // The statistics registers and WINDOW_COUNT are exact only once the words
 // that change them have settled, so read_checked() tells whether the data of

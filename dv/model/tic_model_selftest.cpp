@@ -1080,6 +1080,54 @@ void test_gear_schedule() {
   check_equal(tic::loop_shift(step, tic::Gear{}), 7, "GEAR_UPDATES 0 starts in the final gear");
 }
 
+// The example of the specification, a COUNT of 0 and the saturating run
+void test_monitor_rule() {
+  tic::Monitor converged;
+  const uint32_t steps[] = {900, 70, 40, 12, 3, 20};
+  std::string flags;
+  int rises = 0;
+  for (const uint32_t step : steps) {
+    rises += tic::monitor_update(converged, step < 64, 4);
+    flags += converged.flag ? '1' : '0';
+  }
+  check(flags == "000001", "CONVERGED after steps 900, 70, 40, 12, 3, 20");
+  check_equal(rises, 1, "one rising edge");
+  check(!tic::monitor_update(converged, true, 4), "no edge while the flag stays");
+  check(!tic::monitor_update(converged, false, 4) && !converged.flag, "flag falls on a miss");
+
+  tic::Monitor immediate;
+  check(tic::monitor_update(immediate, false, 0), "COUNT 0 sets the flag on any learned update");
+
+  tic::Monitor long_run;
+  for (int update = 0; update < 300; ++update) tic::monitor_update(long_run, true, 255);
+  check_equal(long_run.run, 255, "run counter saturates at 255");
+  check(long_run.flag, "COUNT 255 reached by the saturated run");
+}
+
+// STARVE_LIMIT 1 in TRACK with the receive window closed: STARVED from the
+// 1024th cycle after the start, then every 1024 cycles, and never with 0
+void test_starvation() {
+  Bench bench;
+  bench.reset();
+  bench.write(0x014, 1u << 9);
+  bench.write(0x054, 1);
+  const uint64_t r = bench.write(kModeReq, 1).done + 1;
+  bench.idle(static_cast<int>(r + 1030 - bench.now()));
+  check(!bench.log.at(r + 1025).irq && bench.log.at(r + 1026).irq,
+        "STARVED set at the end of r + 1024");
+  const uint64_t cleared = bench.write(0x010, 1u << 9).done;
+  bench.idle(4);
+  check(bench.log.at(cleared + 1).irq && !bench.log.at(cleared + 2).irq, "STARVED cleared");
+  bench.idle(static_cast<int>(r + 2060 - bench.now()));
+  check(!bench.log.at(r + 2049).irq && bench.log.at(r + 2050).irq,
+        "STARVED set again at the end of r + 2048");
+
+  bench.write(0x054, 0);
+  bench.write(0x010, 1u << 9);
+  bench.idle(20000);
+  check_equal(bench.read(0x010).rdata, 0, "STARVE_LIMIT 0 never sets STARVED");
+}
+
 void test_update_reasons() {
   // Matched lanes of a tone near 0.1 fs: P = 2^30, R = P cos w
   tic::StatSums sums;
@@ -1260,6 +1308,8 @@ int main() {
     test_zero_sum();
     test_loop_step();
     test_gear_schedule();
+    test_monitor_rule();
+    test_starvation();
     test_update_reasons();
     test_update_port_level();
     test_update_commit_cycle_hold();

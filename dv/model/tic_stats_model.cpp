@@ -311,8 +311,8 @@ void Statistics::clock(uint64_t cycle, const Inputs& inputs) {
   loop_committed_ = loop_commit;
   if (loop_commit) ended_ = false;
 
-  if (inputs.track_next &&
-      (!inputs.track || inputs.soft_reset || loop_commit)) {
+  started_ = inputs.track_next && (!inputs.track || inputs.soft_reset || loop_commit);
+  if (started_) {
     start(cycle, inputs.config);
   } else if (inputs.track && !inputs.track_next) {
     // Leaving TRACK: this word is the last of the accumulation. The mode

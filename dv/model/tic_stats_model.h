@@ -137,6 +137,9 @@ class Statistics {
   // The loop's commit took effect in the cycle of the last clock()
   bool loop_committed() const { return loop_committed_; }
 
+  // An accumulation started in the cycle of the last clock()
+  bool started() const { return started_; }
+
   // Whether the loop's commit takes effect in the current cycle `cycle`,
   // given STATUS.SNAP_LOCK in it and no soft reset acting at its edge
   bool loop_commit_due(uint64_t cycle, bool snap_lock) const {
@@ -209,6 +212,7 @@ class Statistics {
   uint64_t commit_cycle_ = 0;
   uint32_t target_windows_ = 0;
   bool loop_committed_ = false;
+  bool started_ = false;
   int32_t level_ = 0;
   uint64_t stop_word_ = kNoStop;  // last word once TRACK has been left
 

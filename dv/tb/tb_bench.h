@@ -71,4 +71,13 @@ void test_loop_mode_pending(Bench& bench);
 void test_loop_clip(Bench& bench);
 void test_loop_commit_cycle(Bench& bench);
 
+// Monitors, interrupt and starvation
+void test_monitor_step(Bench& bench);
+void test_monitor_diverge(Bench& bench);
+void test_monitor_quiet(Bench& bench);
+void test_irq_same_cycle(Bench& bench);
+void test_starve(Bench& bench);
+void test_monitor_reset(Bench& bench);
+void test_power_cycle(Bench& bench);
+
 }  // namespace tb

@@ -40,6 +40,13 @@ const std::vector<TestEntry>& test_table() {
       {"loop_mode_pending", test_loop_mode_pending},
       {"loop_clip", test_loop_clip},
       {"loop_commit_cycle", test_loop_commit_cycle},
+      {"monitor_step", test_monitor_step},
+      {"monitor_diverge", test_monitor_diverge},
+      {"monitor_quiet", test_monitor_quiet},
+      {"irq_same_cycle", test_irq_same_cycle},
+      {"starve", test_starve},
+      {"monitor_reset", test_monitor_reset},
+      {"power_cycle", test_power_cycle},
   };
   return table;
 }
