@@ -371,9 +371,11 @@ void LoopEngine::count_starvation(const Inputs& inputs) {
     return;
   }
   if (!inputs.track) return;
-  const uint64_t limit = uint64_t{inputs.config.starve_limit} * kStarveUnit;
+  // Only the end of a block of kStarveUnit cycles can fire, so a limit
+  // lowered below the count fires at the end of the current block
+  const uint64_t limit = uint64_t{inputs.config.starve_limit};
   ++starve_count_;
-  if (limit != 0 && starve_count_ >= limit) {
+  if (limit != 0 && starve_count_ % kStarveUnit == 0 && starve_count_ / kStarveUnit >= limit) {
     irq_events_ |= TIC_IRQ_STARVED;
     starve_count_ = 0;
   }

@@ -429,7 +429,14 @@ void test_starve(Bench& bench) {
 
   // A larger limit written while the count runs takes effect at once
   host.write(TIC_REG_STARVE_LIMIT, static_cast<uint32_t>(limit + 1));
-  expect_event(r + period + (limit + 1) * kStarveUnit, "event with the raised limit");
+  const uint64_t raised = r + period + (limit + 1) * kStarveUnit;
+  expect_event(raised, "event with the raised limit");
+
+  // A limit lowered below the count fires at the end of the current block
+  host.write(TIC_REG_STARVE_LIMIT, 8);
+  env.step(raised + 5 * kStarveUnit + env.uniform(100, 900) - env.cycle());
+  host.write(TIC_REG_STARVE_LIMIT, 2);
+  expect_event(raised + 6 * kStarveUnit, "event after lowering the limit below the count");
 
   // An update: the commit in cycle a restarts the count. The limit outlasts
   // the accumulation, so without the restart STARVED would come earlier.
