@@ -42,12 +42,10 @@ UNIT_CONTROL_NAMES = {
     "tic_crc": {"clear", "step"},
 }
 
-# The convergence monitors are not built yet. tic_top ties their fields of
-# cal_status to zero, and host.soft_reset has no reader in the register
-# block. A fault on a line that writes one of them or reads nothing else, or
-# a fault that changes only such a name, cannot reach a port, so neither is
-# drawn.
-IDLE_NAME = re.compile(r"^(cal_status|host\.soft_reset)$")
+# host.soft_reset has no reader in the register block. A fault on a line
+# that writes it or reads nothing else, or a fault that changes only that
+# name, cannot reach a port, so neither is drawn.
+IDLE_NAME = re.compile(r"^(host\.soft_reset)$")
 
 BINARY = re.compile(r" (\|\||&&|==|!=|<=|>=|<<<|>>>|<<|>>|<|>|\+|-|\*|&|\||\^|\?|:) ")
 PRECEDENCE = {
