@@ -61,8 +61,10 @@ elab:
 	  || { grep -E -A8 ": error:|^Warning:|^ERROR:" $(BUILD)/elab/yosys.log | head -n 40; exit 1; }
 	@echo "elab: no asynchronous flop, logic loop, undriven or multiply driven net, and no latch outside the clock gates"
 
-# Harness and model self-test
+# Harness and model self-test. COVERAGE_FLAGS is set only by the coverage
+# target, which builds its own copies in its own folders.
 
+COVERAGE_FLAGS :=
 TB_DIR := $(BUILD)/tb
 TB_BIN := $(TB_DIR)/Vtic_top
 SELFTEST_BIN := $(BUILD)/selftest/tic_model_selftest
@@ -70,14 +72,15 @@ SELFTEST_BIN := $(BUILD)/selftest/tic_model_selftest
 tb: $(TB_BIN)
 selftest: $(SELFTEST_BIN)
 
-$(TB_BIN): $(RTL_F) $(RTL_SRC) $(CHECKERS_F) $(CHECKERS_SRC) $(TB_CPP) $(MODEL_CPP) $(CPP_HEADERS) lint/verilator.vlt
+$(TB_BIN): $(RTL_F) $(RTL_SRC) $(CHECKERS_F) $(CHECKERS_SRC) $(TB_CPP) $(MODEL_CPP) $(CPP_HEADERS) lint/verilator.vlt \
+  $(filter %.vlt,$(COVERAGE_FLAGS))
 	@test -n "$(TB_CPP)" || { echo "tb: no harness sources in dv/tb"; exit 1; }
 	@mkdir -p $(TB_DIR)
 	verilator --cc --exe --build --assert -Wall --x-assign unique --x-initial unique \
 	  --quiet -j $(JOBS) --Mdir $(TB_DIR) --top-module tic_top \
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
-	  lint/verilator.vlt -f $(RTL_F) -f $(CHECKERS_F) $(abspath $(TB_CPP) $(MODEL_CPP))
+	  $(COVERAGE_FLAGS) lint/verilator.vlt -f $(RTL_F) -f $(CHECKERS_F) $(abspath $(TB_CPP) $(MODEL_CPP))
 
 $(SELFTEST_BIN): dv/model/tic_model_selftest.cpp $(MODEL_CPP) $(wildcard dv/model/*.h sw/*.h)
 	@mkdir -p $(@D)
@@ -92,13 +95,13 @@ STATS_UNIT_CPP := $(wildcard $(STATS_UNIT)/*.cpp)
 STATS_UNIT_LIST := $(STATS_UNIT)/testlist.txt
 
 $(STATS_UNIT_BIN): $(RTL_F) $(RTL_SRC) $(CHECKERS_F) $(CHECKERS_SRC) $(STATS_UNIT)/tic_stats_unit.sv \
-  $(STATS_UNIT_CPP) $(wildcard $(STATS_UNIT)/*.h) lint/verilator.vlt
+  $(STATS_UNIT_CPP) $(wildcard $(STATS_UNIT)/*.h) lint/verilator.vlt $(filter %.vlt,$(COVERAGE_FLAGS))
 	@mkdir -p $(STATS_UNIT_DIR)
 	verilator --cc --exe --build --assert -Wall --x-assign unique --x-initial unique \
 	  --quiet -j $(JOBS) --Mdir $(STATS_UNIT_DIR) --top-module tic_stats_unit \
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/$(STATS_UNIT)" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
-	  lint/verilator.vlt -f $(RTL_F) -f $(CHECKERS_F) $(STATS_UNIT)/tic_stats_unit.sv \
+	  $(COVERAGE_FLAGS) lint/verilator.vlt -f $(RTL_F) -f $(CHECKERS_F) $(STATS_UNIT)/tic_stats_unit.sv \
 	  $(abspath $(STATS_UNIT_CPP))
 
 # Tests
@@ -115,13 +118,14 @@ ORACLE_DIR := $(BUILD)/oracle
 TEST_TIMEOUT ?= 900
 
 # One test line in, one result line out, run by TEST_BIN with its log in
-# TEST_LOGS
+# TEST_LOGS, and with its coverage data in TEST_COVERAGE when that is set
 define run_test
 name=$$1 seed=$$2
 shift 2
 log=$$TEST_LOGS/$$name.$$seed.log
 rc=0
-timeout -k 10 $(TEST_TIMEOUT) $$TEST_BIN +test=$$name +seed=$$seed "$$@" +verilator+rand+reset+2 > $$log 2>&1 || rc=$$?
+coverage_file=$${TEST_COVERAGE:+"+verilator+coverage+file+$$TEST_COVERAGE/$$name.$$seed.dat"}
+timeout -k 10 $(TEST_TIMEOUT) $$TEST_BIN +test=$$name +seed=$$seed "$$@" +verilator+rand+reset+2 $$coverage_file > $$log 2>&1 || rc=$$?
 last=$$(grep -v '^[[:space:]]*$$' $$log | tail -n 1 || true)
 if [ $$rc -eq 0 ] && [[ $$last == PASS* ]]; then
   verdict=PASS note=
@@ -195,6 +199,47 @@ test: $(TB_BIN) $(SELFTEST_BIN) $(STATS_UNIT_BIN)
 	  else echo "FAIL oracle  (exit $$rc, $${closing:-no closing line}, see $$log)"; fi; \
 	} | tee $(TEST_DIR)/results.txt
 	@bash -c "$$count_results" _ $(TEST_DIR)/results.txt
+
+# Coverage
+#
+# Copies of the harness and of the statistics unit bench are built with line
+# and user coverage (Verilator's line coverage also instruments every if,
+# else and case arm and both arms of ?:) and run every line of both test
+# lists, each run into its own data file. The report merges the passing
+# runs, applies the exclusions and checks the line and branch totals of the
+# RTL and every cover property against the known issues.
+
+COV_DIR := $(BUILD)/coverage
+COV_TB_DIR := $(COV_DIR)/tb
+COV_UNIT_DIR := $(COV_DIR)/unit
+COV_RUN := $(COV_DIR)/run
+COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_TARGET := 90
+
+.PHONY: coverage
+coverage:
+	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
+	@$(MAKE) --no-print-directory tb TB_DIR=$(COV_TB_DIR) COVERAGE_FLAGS="$(COV_FLAGS)"
+	@$(MAKE) --no-print-directory $(COV_UNIT_DIR)/Vtic_stats_unit STATS_UNIT_DIR=$(COV_UNIT_DIR) \
+	  COVERAGE_FLAGS="$(COV_FLAGS)"
+	@rm -rf $(COV_RUN)
+	@mkdir -p $(COV_RUN)/data
+	@$(call check_known_issues)
+	@$(call test_lines,$(TESTLIST),$(COV_RUN)/lines.txt)
+	@$(call test_lines,$(STATS_UNIT_LIST),$(COV_RUN)/stats_unit_lines.txt)
+	@{ \
+	  TEST_BIN=$(COV_TB_DIR)/Vtic_top TEST_LOGS=$(COV_RUN) TEST_COVERAGE=$(COV_RUN)/data \
+	    xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ < $(COV_RUN)/lines.txt; \
+	  TEST_BIN=$(COV_UNIT_DIR)/Vtic_stats_unit TEST_LOGS=$(COV_RUN) TEST_COVERAGE=$(COV_RUN)/data \
+	    xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ < $(COV_RUN)/stats_unit_lines.txt; \
+	} | tee $(COV_RUN)/results.txt
+	@tests=0; bash -c "$$count_results" _ $(COV_RUN)/results.txt || tests=$$?; \
+	report=0; python3 dv/coverage/report.py --results $(COV_RUN)/results.txt --data $(COV_RUN)/data \
+	  --rtl-f $(RTL_F) --exclusions $(COV_EXCLUSIONS) --known $(KNOWN_ISSUES) --target $(COV_TARGET) \
+	  --out $(COV_DIR) || report=$$?; \
+	[ $$tests -eq 0 ] || echo "coverage: a test failed, so the figures above lack its run"; \
+	[ $$tests -eq 0 ] && [ $$report -eq 0 ]
 
 # Mutant suite
 #

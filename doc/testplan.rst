@@ -279,6 +279,117 @@ Bound checkers
    * - ``tic_seq_checker``
      - Mode changes only at safe points, snapshot lock blocks commits
 
+Coverage
+--------
+
+``make coverage`` builds a second copy of the harness and of the statistics
+unit testbench with Verilator's line and user coverage, runs every line of
+both test lists against them and merges the runs that pass. Line coverage in
+Verilator also places a point on every if, else and case arm, the implicit
+else included, and on both arms of every ``?:``, so we report the lines and
+these arms (branches) of every RTL file. The line and branch totals must each
+reach 90 %. The oracle spur runs are not included.
+
+Checkers and unit testbench tops are not RTL and are not instrumented. Other
+points are left out only through ``dv/coverage/exclusions.txt``, each with
+its reason: constant functions that are evaluated at elaboration, and
+defaults of case statements that cannot be taken. A point is never excluded
+only because no test reaches it. The report lists every unhit line and arm
+and writes annotated sources beside it.
+
+A missed total is listed in the known-issues list as ``coverage line`` or
+``coverage branch`` with its reason and figure, and an unhit cover point as
+``cover <name>``. Both are then reported as XFAIL, and as XPASS once they are
+met again.
+
+Cover points
+------------
+
+Every cover point is a labelled ``cover property`` in a bound checker, and
+``make coverage`` lists each with its hit count. The target fails if one is
+never hit and not listed as a known issue. The points that span units are
+written in ``tic_cover_checker``, which is bound to ``tic_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - What it shows
+     - Checker
+   * - ``zero_coefficients_seen``
+     - A non-zero output word with zero coefficients, which must be exactly
+       four times the input
+     - ``tic_datapath_checker``
+   * - ``set_switch_seen``
+     - The offsets, gains and skews of one set switching on the same word
+     - ``tic_datapath_checker``
+   * - ``hold_off_seen``
+     - A receive window rising with a non-zero hold-off and staying open
+     - ``tic_qualifier_checker``
+   * - ``accumulation_completed``
+     - The last window of an accumulation captured
+     - ``tic_capture_checker``
+   * - ``back_to_back_windows``
+     - A window's lane RAM pass starting right after the previous one ends
+     - ``tic_stats_checker``
+   * - ``host_read_served``
+     - A STAT_P or STAT_R read given the lane RAM port
+     - ``tic_stats_checker``
+   * - ``commit_waited_for_lock``
+     - A loop commit held by the snapshot lock, taking effect once it is
+       released
+     - ``tic_loop_checker``
+   * - ``window_dropped_rx_gap``
+     - A candidate window discarded because ``rx_window`` was low or its
+       hold-off ran at one of its words
+     - ``tic_cover_checker``
+   * - ``agc_step_in_accumulation``
+     - An AGC strobe with a non-zero hold-off while the schedule is open
+     - ``tic_cover_checker``
+   * - ``concentration_test_fired``
+     - An update whose concentration test fired
+     - ``tic_cover_checker``
+   * - ``offset_frozen_disabled``, ``offset_frozen_clipping``,
+       ``offset_frozen_tone``
+     - The offset loop frozen by each of its reasons (1, 4 and 5), read
+       after the commit
+     - ``tic_cover_checker``
+   * - ``gain_frozen_disabled``, ``gain_frozen_clipping``,
+       ``gain_frozen_low_power``, ``gain_frozen_spread``
+     - The gain loop frozen by each of its reasons (1, 4, 3 and 6)
+     - ``tic_cover_checker``
+   * - ``skew_frozen_disabled``, ``skew_frozen_clipping``,
+       ``skew_frozen_low_power``, ``skew_frozen_spread``,
+       ``skew_frozen_nyquist``, ``skew_frozen_near_dc``
+     - The skew loop frozen by each of its reasons (1, 4, 3, 6, 7 and 8)
+     - ``tic_cover_checker``
+   * - ``reason_lock_shown``
+     - REASON 9 while a commit waits for the snapshot lock
+     - ``tic_cover_checker``
+   * - ``mode_left_after_commit``
+     - A mode request held over a loop commit taking effect right after it,
+       so the loops show REASON 2
+     - ``tic_cover_checker``
+   * - ``vector_clamped``
+     - A learned update with CLAMPED set
+     - ``tic_cover_checker``
+   * - ``converged_rose``, ``diverged_rose``
+     - A converged and a diverged flag rising, with its event
+     - ``tic_cover_checker``
+   * - ``starved``
+     - A starvation event
+     - ``tic_cover_checker``
+   * - ``restore_crc_mismatch``
+     - A restore rejected for its CRC
+     - ``tic_cover_checker``
+   * - ``mode_write_held_by_restore``
+     - A MODE_REQ write held while a restore walk or check runs
+     - ``tic_cover_checker``
+   * - ``shadow_write_held``
+     - A SHADOW write held by a commit window
+     - ``tic_cover_checker``
+
 Planned with the calibration side
 ---------------------------------
 

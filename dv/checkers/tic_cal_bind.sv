@@ -120,3 +120,28 @@ bind tic_monitor tic_monitor_checker u_monitor_checker (
     .div_run(div_run),
     .starved_event(starved_event)
 );
+
+bind tic_top tic_cover_checker u_cover_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .track(cal_ctrl.track),
+    .rx_window(rx_window),
+    .rx_blocked(u_qualifier.rx_blocked),
+    .agc_step(agc_step),
+    .agc_holdoff(cal_cfg.agc_holdoff),
+    .word_open(u_capture.word_open),
+    .candidate_decided(u_capture.candidate_pipe[tic_pkg::DecisionDelay-1]),
+    .in_accumulation(u_capture.in_accumulation),
+    .window_ok(word.window_ok),
+    .update_done(update_done_event),
+    .conc_hit(u_loop.conc_hit),
+    .health(loop_health),
+    .converged_event(converged_event),
+    .diverged_event(diverged_event),
+    .starved_event(starved_event),
+    .restore_busy(host.restore_busy),
+    .restore_error(host.restore_error),
+    .mode_write(u_regs.access && apb.pwrite && u_regs.mode_req_sel),
+    .shadow_write(u_regs.access && apb.pwrite && u_regs.shadow_sel),
+    .commit_busy(host.commit_busy)
+);

@@ -8,6 +8,9 @@
 #include "tic_regs.h"
 #include "tic_stats_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace tb {
 
@@ -101,6 +104,12 @@ Env::Env(const Options& options_in)
 
 Env::~Env() {
   if (!finished_) top_->final();
+
+  // A failed test writes its counts too, to the file named by
+  // +verilator+coverage+file+
+#if VM_COVERAGE
+  context_->coveragep()->write();
+#endif
 }
 
 void Env::finish() {

@@ -6,6 +6,9 @@
 
 #include "Vtic_stats_unit.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace stats {
 
@@ -167,6 +170,12 @@ Bench::Bench(const Options& options_in)
 
 Bench::~Bench() {
   if (!finished_) top_->final();
+
+  // A failed test writes its counts too, to the file named by
+  // +verilator+coverage+file+
+#if VM_COVERAGE
+  context_->coveragep()->write();
+#endif
 }
 
 void Bench::finish() {

@@ -72,6 +72,7 @@ coefficients from them.
 | `dv/pymodel/` | Double-precision converter model, spur measurement, oracle spur tests |
 | `dv/study/` | Double-precision calibration loop study |
 | `dv/mutants/` | Mutant table, draw script and runner |
+| `dv/coverage/` | Coverage report script, its Verilator configuration and the exclusions |
 | `syn/` | OpenROAD-flow-scripts configuration and SDC for ASAP7 |
 | `lint/` | Verilator and slang configuration with waivers |
 
@@ -94,6 +95,7 @@ which is what `.ci/run` runs after installing what it needs.
 | `make unit` | The statistics engine's unit testbench alone |
 | `make elab` | Yosys elaboration: no latch other than the clock gates' own, no loop, undriven or multiply driven net |
 | `make mutants` | The planted-fault table against its tests |
+| `make coverage` | Line and branch coverage of the RTL over both test lists, and every cover point, against the known issues |
 | `make synth` | ASAP7 synthesis of `tic_top` (or `TOP=<unit>`), cells by unit, slack at the slow corner |
 | `make study` | Calibration algorithm study (outside CI) |
 
