@@ -9,6 +9,9 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests"))
+from known import read_known  # noqa: E402
+
 ROOT = Path(__file__).resolve().parents[2]
 
 # Arms of a decision as Verilator's line coverage names them. Every other
@@ -149,20 +152,13 @@ def read_exclusions(path, sources):
     return entries
 
 
-def read_known(path):
+def read_known_figures(path):
     """Reasons of the known-issues list's cover and coverage lines."""
-    covers, figures = {}, {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            entry, _, reason = line.partition("#")
-            words = entry.split()
-            if len(words) == 2 and words[0] == "cover":
-                covers[words[1]] = reason.strip()
-            elif len(words) == 2 and words[0] == "coverage":
-                if words[1] not in ("line", "branch"):
-                    raise ReportError(f"known issue 'coverage {words[1]}': expected line or branch")
-                figures[words[1]] = reason.strip()
-    return covers, figures
+    figures = read_known(path, "coverage")
+    for kind in figures:
+        if kind not in ("line", "branch"):
+            raise ReportError(f"known issue 'coverage {kind}': expected line or branch")
+    return read_known(path, "cover"), figures
 
 
 def percent(hit, total):
@@ -215,7 +211,7 @@ def main():
     if total != points:
         raise ReportError("merged data disagrees with the sum of the runs")
     exclusions = read_exclusions(args.exclusions, sources)
-    covers_known, figures_known = read_known(args.known)
+    covers_known, figures_known = read_known_figures(args.known)
 
     # Exclusions take the points whose span starts on their line, or lies
     # inside their range
