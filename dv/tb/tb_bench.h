@@ -70,6 +70,7 @@ void test_loop_soft_reset(Bench& bench);
 void test_loop_mode_pending(Bench& bench);
 void test_loop_clip(Bench& bench);
 void test_loop_commit_cycle(Bench& bench);
+void test_loop_freeze(Bench& bench);
 
 // Monitors, interrupt and starvation
 void test_monitor_step(Bench& bench);

@@ -40,6 +40,7 @@ const std::vector<TestEntry>& test_table() {
       {"loop_mode_pending", test_loop_mode_pending},
       {"loop_clip", test_loop_clip},
       {"loop_commit_cycle", test_loop_commit_cycle},
+      {"loop_freeze", test_loop_freeze},
       {"monitor_step", test_monitor_step},
       {"monitor_diverge", test_monitor_diverge},
       {"monitor_quiet", test_monitor_quiet},

@@ -292,3 +292,74 @@ void test_loop_commit_cycle(Bench& bench) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+namespace {
+
+// A tone at a frequency where the update tests must freeze some loops, with
+// the reason each loop must show after every update (0 when it learns)
+struct FreezeCase {
+  const char* name;
+  double frequency;
+  double amplitude;
+  std::array<uint32_t, tic::kLoops> reason;
+};
+
+// Reasons: 3 low power, 5 offset tone, 6 spread, 7 near fs/2, 8 near DC.
+// 3·fs/16 is also a multiple of fs/32. 101 kHz above fs/16 is 1.7535e-5 fs,
+// inside the concentration detector's reach and far from the spread test's.
+constexpr double kToneLevel = 0.89 * 2047.0;
+const FreezeCase kFreezeCases[] = {
+    {"k_fs16", 3.0 / 16.0, kToneLevel, {{5, 6, 6}}},
+    {"fs32", 5.0 / 32.0, kToneLevel, {{0, 6, 6}}},
+    {"nyquist", 0.49, kToneLevel, {{0, 0, 7}}},
+    {"near_dc", 0.01, kToneLevel, {{0, 0, 8}}},
+    {"low_power", 0.13 + 1.4e-5, 20.0, {{0, 3, 3}}},
+    {"near_fs16", 1.0 / 16.0 + 101e3 / 5.76e9, kToneLevel, {{5, 0, 0}}},
+};
+
+}  // namespace
+
+// Tones where the update tests freeze named loops: every update shows the
+// expected reasons, and a frozen loop's coefficients hold bit-exactly
+void test_loop_freeze(Bench& bench) {
+  Env& env = bench.env;
+  const std::string name = env.options.has("case") ? env.options.text("case") : "";
+  const FreezeCase* chosen = nullptr;
+  for (const FreezeCase& entry : kFreezeCases) {
+    if (name == entry.name) chosen = &entry;
+  }
+  if (!chosen) fail("plusarg +case= names no freeze case: '" + name + "'");
+
+  LoopRun run(bench);
+  run.source.frequency = chosen->frequency;
+  run.source.amplitude = chosen->amplitude;
+  const tic::CoefSet loaded = paired_set(env, {{512, 512, 512}});
+  run.start(loaded);
+  const uint64_t count = env.options.number("updates", 3);
+  for (uint64_t i = 1; i <= count; ++i) {
+    const std::array<uint32_t, tic::kLoops> health = run.update("update " + std::to_string(i));
+    for (int loop = 0; loop < tic::kLoops; ++loop) {
+      const uint32_t reason = field(health[loop], TIC_HEALTH_REASON_LSB, 4);
+      if (reason != chosen->reason[loop]) {
+        fail(std::string(chosen->name) + ", update " + std::to_string(i) + ": the " +
+             kLoopNames[loop] + " loop shows reason " + std::to_string(reason) + ", expected " +
+             std::to_string(chosen->reason[loop]));
+      }
+      if (chosen->reason[loop] == 0) continue;
+      for (int lane = 0; lane < tic::kLanes; ++lane) {
+        if (coef_value(run.active, kLoopKinds[loop], lane) !=
+            coef_value(loaded, kLoopKinds[loop], lane)) {
+          fail(std::string(chosen->name) + ": the frozen " + kLoopNames[loop] +
+               " loop moved lane " + std::to_string(lane));
+        }
+      }
+    }
+  }
+  std::printf("loop_freeze %s: %llu updates with reasons %u/%u/%u\n", chosen->name,
+              static_cast<unsigned long long>(count), chosen->reason[0], chosen->reason[1],
+              chosen->reason[2]);
+}
+
+}  // namespace tb
