@@ -233,6 +233,14 @@ their reset configuration in these tests.
        bank holds them too and UPDATE_COUNT reads 0. Before these,
        WINDOW_COUNT reads N when taken in cycle a and 0 from a+1 (one seed
        reads it in a and a+3, the other in a-2 and a+1)
+   * - ``loop_freeze``
+     - One line per tone where the update tests must freeze loops, three
+       updates each from a set of ±512 pairs: 3·fs/16 (offset 5, gain and
+       skew 6), 5·fs/32 (gain and skew 6), 0.49 fs (skew 7), 0.01 fs (skew
+       8), a 20 LSB tone (gain and skew 3) and a tone 101 kHz above fs/16
+       (offset 5 from the concentration test). The expected reasons come
+       from the update tests of the algorithm, not from the model, and every
+       frozen loop's coefficients read back as loaded
 
 Monitors, interrupt and starvation
 ----------------------------------
