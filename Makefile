@@ -22,7 +22,7 @@ TB_CPP := $(wildcard dv/tb/*.cpp)
 MODEL_CPP := $(filter-out dv/model/tic_model_selftest.cpp,$(wildcard dv/model/*.cpp))
 CPP_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h sw/*.h)
 
-.PHONY: all lint lint-synth lint-sim elab tb selftest unit test synth study clean
+.PHONY: all lint lint-synth lint-sim elab tb selftest unit test sweep synth study clean
 
 all: lint test elab
 
@@ -104,15 +104,24 @@ $(STATS_UNIT_BIN): $(RTL_F) $(RTL_SRC) $(CHECKERS_F) $(CHECKERS_SRC) $(STATS_UNI
 # Tests
 #
 # The closing line counts the model self-test, every line of the testlist
-# and of the unit test lists, and the oracle spur run as one test each. A
-# test line that matches the name and seed of a known issue is reported as
-# XFAIL and left out of both counts, or as XPASS and counted as passed.
+# and of the unit test lists, the oracle spur run and the sweep subset as one
+# test each. A test line that matches the name and seed of a known issue is
+# reported as XFAIL and left out of both counts, or as XPASS and counted as
+# passed.
 
 TESTLIST := dv/tests/testlist.txt
 KNOWN_ISSUES := dv/tests/known_issues.txt
 TEST_DIR := $(BUILD)/test
 ORACLE_DIR := $(BUILD)/oracle
+SWEEP_DIR := $(BUILD)/sweep
 TEST_TIMEOUT ?= 900
+
+# Convergence runs of the sweep. make test runs two of them beside the
+# testlist: t0.13, the one tone at which the study meets both targets, and
+# clip, whose bursts freeze every loop and which is judged against t0.13.
+SWEEP = python3 dv/pymodel/sweep.py --sim $(TB_BIN) --known $(KNOWN_ISSUES)
+SWEEP_TEST_CASES := t0.13 clip
+SWEEP_TIMEOUT ?= 1800
 
 # One test line in, one result line out, run by TEST_BIN with its log in
 # TEST_LOGS
@@ -181,6 +190,10 @@ test: $(TB_BIN) $(SELFTEST_BIN) $(STATS_UNIT_BIN)
 	@$(call test_lines,$(TESTLIST),$(TEST_DIR)/lines.txt)
 	@$(call test_lines,$(STATS_UNIT_LIST),$(TEST_DIR)/stats_unit_lines.txt)
 	@{ \
+	  sweep_log=$(TEST_DIR)/sweep.log; \
+	  { timeout -k 10 $(SWEEP_TIMEOUT) $(SWEEP) --work $(TEST_DIR)/sweep --jobs 2 --cases $(SWEEP_TEST_CASES) \
+	    > $$sweep_log 2>&1; echo $$? > $$sweep_log.rc; } & \
+	  sweep_pid=$$!; \
 	  if timeout -k 10 $(TEST_TIMEOUT) $(SELFTEST_BIN) > $(TEST_DIR)/model_selftest.log 2>&1; then echo "PASS model_selftest"; \
 	  else echo "FAIL model_selftest  (see $(TEST_DIR)/model_selftest.log)"; fi; \
 	  TEST_BIN=$(TB_BIN) TEST_LOGS=$(TEST_DIR) xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ < $(TEST_DIR)/lines.txt; \
@@ -193,8 +206,21 @@ test: $(TB_BIN) $(SELFTEST_BIN) $(STATS_UNIT_BIN)
 	  [ $$known -eq 0 ] || closing="$$closing, $$known known issue(s) failing as listed"; \
 	  if [ $$rc -eq 0 ] && [[ $$closing == *" 0 failed"* ]]; then echo "PASS oracle  ($$closing)"; \
 	  else echo "FAIL oracle  (exit $$rc, $${closing:-no closing line}, see $$log)"; fi; \
+	  wait $$sweep_pid || true; \
+	  rc=$$(cat $$sweep_log.rc 2> /dev/null || echo missing); \
+	  closing=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$sweep_log | tail -n 1 || true); \
+	  known=$$(grep -c '^XFAIL ' $$sweep_log || true); \
+	  [ $$known -eq 0 ] || closing="$$closing, $$known known issue(s) failing as listed"; \
+	  if [ "$$rc" = 0 ] && [[ $$closing == *" 0 failed"* ]]; then echo "PASS sweep $(SWEEP_TEST_CASES)  ($$closing)"; \
+	  else echo "FAIL sweep $(SWEEP_TEST_CASES)  (exit $$rc, $${closing:-no closing line}, see $$sweep_log)"; fi; \
 	} | tee $(TEST_DIR)/results.txt
 	@bash -c "$$count_results" _ $(TEST_DIR)/results.txt
+
+# Every sweep case in parallel, with the results table
+sweep: $(TB_BIN)
+	@rm -rf $(SWEEP_DIR)
+	@$(call check_known_issues)
+	@$(SWEEP) --work $(SWEEP_DIR) --jobs $(JOBS)
 
 # Mutant suite
 #

@@ -25,7 +25,8 @@ must complete after exactly two wait states, and it must always complete
 within 192 cycles of the start of its access phase.
 
 ``make test`` runs the model self-test, every line of the test list and of
-the unit test lists with its fixed seed, and the oracle spur tests.
+the unit test lists with its fixed seed, the oracle spur tests and two cases
+of the convergence sweep.
 
 Correction path
 ---------------
@@ -231,6 +232,96 @@ of them can fire.
        WINDOW_COUNT reads N when taken in cycle a and 0 from a+1 (one seed
        reads it in a and a+3, the other in a-2 and a+1)
 
+Convergence sweep
+-----------------
+
+``make sweep`` runs the ``track`` test of the harness once per case, all
+cases in parallel, and judges the results in Python. The converter model
+writes each case's stimulus at test time: the range-edge mismatch of the
+named seed (7 unless given), each lane's signal taken exactly at its delayed
+instant (an ideal fractional delay), and 12-bit quantisation. The file holds
+per word the sixteen codes with ``adc_valid``, ``rx_window`` and
+``agc_step``. The harness plays the file cyclically, loads
+an all-zero set in FOREGROUND, enters TRACK and runs 40 updates at W = 12
+with the default steps, comparing every committed coefficient, HEALTH field
+and GEAR with the model after each update as the loop tests do. After the
+last commit it records 65,538 output words from the first input word
+corrected with the last committed set. A file can be switched for a second
+one after a given update, at the same position, so the signal stays
+continuous.
+
+Tones lie 1.4e-5 fs above their nominal frequency, as in the study, and then
+on the nearest odd bin of the 2^20-sample record, so the tones near 3 fs/32
+and 5 fs/32 do not repeat every 32 samples. Every file is a whole number of
+records long. The record is taken by FFT without a window (images at f + i
+fs/16 and offset spurs at i fs/16), and for noise the image bands come from
+a regression of the error spectrum on the ideal one, with the samples near a
+clip code gated out of both. Every case makes two checks:
+
+* The measured spurs agree with the prediction of the double-precision
+  correction path for the true mismatch and the committed coefficients,
+  within 10 % of the predicted magnitude plus -106 dBFS (-94 dBFS for noise
+  and -90 dBFS for a tone on the fs/16 grid). A disagreement always fails.
+* The main tones and the noise meet -72 dBFS for images and -85 dBFS for
+  offset spurs. A case that misses them fails unless the known-issues list
+  names it (``sweep <case> # reason``), and then reads XFAIL.
+
+``make test`` runs ``t0.13``, the one tone at which the study meets both
+targets, and ``clip``, which freezes every loop and is judged against it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Case
+     - Stimulus and checks of its own
+   * - ``t0.02`` .. ``t0.40``
+     - -1 dBFS tone at 0.02, 0.05, 0.10, 0.13, 0.25 fs - 0.6 %, 0.25 fs +
+       0.6 %, 3 fs/32, 5 fs/32, 0.31 and 0.40 fs
+   * - ``noise``
+     - Gaussian noise at -6 dBFS flat over 0.05 to 0.40 fs, periodic in the
+       record and with its bins on k fs/16 left empty. A periodic noise holds
+       a fixed tone on each bin, and one on k fs/16 is a lane pattern that
+       every update would learn as offset. Unlike the study's noise, which
+       is drawn anew for every update, the lane means then see little of the
+       noise near k fs/16, so the offset figure is the better of the two
+   * - ``on3fs16``
+     - Tone exactly on 3 fs/16: the offset loop frozen on the offset test and
+       gain and skew on the spread test in every update, offsets bit-exact
+       to the start set
+   * - ``fs16+101k``
+     - Tone about 101 kHz above fs/16: the offset loop frozen in every
+       update, offsets bit-exact, and the rms residual of gains and skews at
+       least 20 dB under the start
+   * - ``t0.49``
+     - Tone at 0.49 fs: the skew loop frozen (near fs/2) in every update,
+       skews bit-exact, offsets and gains at least 20 dB under the start
+   * - ``skew_step``
+     - Tone at 0.10 fs, lane 5 0.5 ps later from update 21 on: spurs after
+       update 40 against the step's mismatch, and within 20 dB of ``t0.10``
+   * - ``tdd_agc``
+     - Tone at 0.13 fs with receive gaps of 9,000 words every 61,000, AGC
+       steps of 1.5 dB every 47,000 words and three-word ``adc_valid`` drops
+       every 97,000 words: every loop learns in every update, and the spurs
+       are within 20 dB of ``t0.13``
+   * - ``clip``
+     - Tone at 0.13 fs with a +7 dB burst of 100,000 words and short bursts
+       of 2,500 words: every update whose accumulation overlaps the long
+       burst by more than (N/4 + 2) x 63 words (so more than N/4 clipped
+       windows) is frozen on clipping, every update that meets no burst
+       learns, frozen loops hold bit-exactly, and the spurs are within 20 dB
+       of ``t0.13``
+   * - ``power_cycle``
+     - ``t0.13`` followed by SNAPSHOT, ``rst_n`` and RESTORE of the saved set
+       with its CRC: the record from the restore's commit on gives the same
+       spurs within 0.01 dB, and four more updates run in the final gears
+       with steps no larger than twice those of updates 31 to 40
+
+The window-phase term of the statistics makes the residual after 40 updates
+a random draw, and two runs that differ only in their window phases give
+spurs whose ratio is that of two Rayleigh amplitudes. The 20 dB allowed
+against the case without events is the 1 % point of that ratio.
+
 Unit testbenches
 ----------------
 
@@ -282,8 +373,8 @@ Bound checkers
 Planned with the calibration side
 ---------------------------------
 
-These cases are specified in *Pecos-TIADC calibration algorithm* and get
-tests when the capture, statistics, loop and qualifier units land.
+These cases are specified in *Pecos-TIADC calibration algorithm* and have no
+test yet.
 
 .. list-table::
    :header-rows: 1
@@ -291,20 +382,12 @@ tests when the capture, statistics, loop and qualifier units land.
 
    * - Case
      - Expected result
-   * - Convergence from range-edge mismatch, tones 0.02 to 0.40 fs and noise
-     - Spur targets within 40 updates at default steps and W = 12
-   * - Tone exactly on k·fs/16
-     - Offset loop frozen, offsets bit-exact
-   * - Tone 101 kHz above fs/16
-     - Offset loop frozen by the concentration detector
-   * - Tone at 0.49 fs and exactly at fs/2
-     - Skew loop frozen; offsets held for the fs/2 tone above 32 LSB
+   * - Tone exactly at fs/2
+     - Offsets held for the fs/2 tone above 32 LSB
    * - Tone at 5·fs/32
      - Offsets converge, gains and skews bit-exact
    * - -0.6 dBFS tone near the statistics level
      - Gain loop stable with the tap saturated at the level
-   * - 0.5 ps skew step mid-run
-     - Skew re-converges within the target
    * - Clipping burst with DC
      - All loops frozen, offsets bit-exact through the burst
    * - Long run of matched lanes in TRACK

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <string>
 #include <vector>
 
 #include "tb_apb.h"
@@ -42,6 +43,9 @@ void test_valid_gaps(Bench& bench);
 void test_rst_mid_traffic(Bench& bench);
 void test_stream(Bench& bench);
 
+// The 48 coefficients of a text file, offsets, gains and skews by lane
+tic::CoefSet read_coefficients(const std::string& path);
+
 // Registers and modes
 void test_reg_reset_access(Bench& bench);
 void test_reg_pstrb(Bench& bench);
@@ -70,5 +74,8 @@ void test_loop_soft_reset(Bench& bench);
 void test_loop_mode_pending(Bench& bench);
 void test_loop_clip(Bench& bench);
 void test_loop_commit_cycle(Bench& bench);
+
+// Convergence from a stimulus file
+void test_track(Bench& bench);
 
 }  // namespace tb

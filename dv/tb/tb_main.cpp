@@ -40,6 +40,7 @@ const std::vector<TestEntry>& test_table() {
       {"loop_mode_pending", test_loop_mode_pending},
       {"loop_clip", test_loop_clip},
       {"loop_commit_cycle", test_loop_commit_cycle},
+      {"track", test_track},
   };
   return table;
 }

@@ -5,33 +5,13 @@
 #include <cstdio>
 #include <string>
 
-#include "tb_bench.h"
-#include "tic_loop_model.h"
-#include "tic_regs.h"
-#include "tic_stats_model.h"
+#include "tb_loop.h"
 
 namespace tb {
 
 namespace {
 
 constexpr double kTwoPi = 6.283185307179586;
-constexpr tic::CoefKind kKinds[tic::kLoops] = {tic::kOffset, tic::kGain, tic::kSkew};
-const char* const kLoopNames[tic::kLoops] = {"offset", "gain", "skew"};
-const uint32_t kHealthRegs[tic::kLoops] = {TIC_REG_HEALTH_OFFSET, TIC_REG_HEALTH_GAIN,
-                                           TIC_REG_HEALTH_SKEW};
-
-// Edges of the specified correction range: 32 LSB, 3 % and 1 ps
-constexpr int32_t kRangeEdge[tic::kLoops] = {2048, 1966, 1510};
-
-// The engine may hold a coefficient read for its bank reads, for up to the
-// length of an update
-constexpr int kLoopWaitLimit = 1100;
-
-// Monitors that the model does not build yet are kept from firing: no step
-// is below a threshold of zero, and no run reaches 255
-constexpr uint32_t kConvOff = 0x00FF0000u;
-constexpr uint32_t kDivOff = 0x00FFFFFFu;
-constexpr uint32_t kStarveOff = 0x00FFFFFFu;
 
 // A tone near 0.13 fs with a little noise, on every lane alike, and the
 // receive window held open
@@ -70,219 +50,12 @@ class ToneSource {
   double phase_ = 0.0;
 };
 
-// Lane pattern with lane mean zero: eight random values and their negatives
-// on a random pairing of the lanes, one pair at the range edge
-tic::CoefSet range_edge_set(Env& env) {
-  tic::CoefSet set;
-  for (int loop = 0; loop < tic::kLoops; ++loop) {
-    std::array<int, tic::kLanes> lanes{};
-    for (int lane = 0; lane < tic::kLanes; ++lane) lanes[lane] = lane;
-    std::shuffle(lanes.begin(), lanes.end(), env.rng);
-    const int32_t edge = kRangeEdge[loop];
-    for (int pair = 0; pair < tic::kLanes / 2; ++pair) {
-      const int32_t value =
-          pair == 0 ? edge : static_cast<int32_t>(env.uniform_signed(-edge, edge));
-      set_coef(set, kKinds[loop], lanes[2 * pair], value);
-      set_coef(set, kKinds[loop], lanes[2 * pair + 1], -value);
-    }
-  }
-  return set;
-}
-
-int64_t lane_sum(const tic::CoefSet& set, tic::CoefKind kind) {
-  int64_t total = 0;
-  for (int lane = 0; lane < tic::kLanes; ++lane) total += coef_value(set, kind, lane);
-  return total;
-}
-
-uint32_t field(uint32_t value, int lsb, int width) {
-  return (value >> lsb) & ((1u << width) - 1u);
-}
-
-std::string at(const Env& env) { return "cycle " + std::to_string(env.last().number) + ": "; }
-
-// What the test knows of each loop without the model
-struct LoopView {
-  uint32_t learned_updates = 0;
-};
-
-// Updates in TRACK from a loaded set, with the host's checks after each
-class LoopRun {
+// The loop run on the tone source
+class ToneLoopRun : public LoopRun {
  public:
-  explicit LoopRun(Bench& bench_in)
-      : bench(bench_in), env(bench_in.env), host(bench_in.host), apb(bench_in.apb),
-        source(bench_in) {
-    apb.wait_limit = kLoopWaitLimit;
-  }
+  explicit ToneLoopRun(Bench& bench_in) : LoopRun(bench_in), source(bench_in) {}
 
-  Bench& bench;
-  Env& env;
-  Host& host;
-  Apb& apb;
   ToneSource source;
-
-  uint32_t loop_enable = 7;
-  uint32_t update_cfg() const { return 12u | (loop_enable << TIC_UPDATE_CFG_LOOP_ENABLE_LSB); }
-
-  tic::CoefSet active;  // as the host last read it
-  std::array<LoopView, tic::kLoops> loops{};
-  uint32_t updates = 0;
-  uint64_t bounded_reads = 0;
-
-  const tic::LoopEngine& engine() const { return env.model.loop(); }
-  const tic::Statistics& stats() const { return env.model.statistics(); }
-
-  // Loads `set` in FOREGROUND, commits it and enters TRACK
-  void start(const tic::CoefSet& set) {
-    host.write(TIC_REG_UPDATE_CFG, update_cfg());
-    host.write(TIC_REG_CONV_CFG, kConvOff);
-    host.write(TIC_REG_DIV_CFG, kDivOff);
-    host.write(TIC_REG_STARVE_LIMIT, kStarveOff);
-    host.write(TIC_REG_IRQ_ENABLE, TIC_IRQ_UPDATE_DONE);
-    host.set_mode(TIC_MODE_FOREGROUND);
-    host.load_shadow(set);
-    host.command(TIC_CMD_COMMIT);
-    env.step(8);
-    host.expect_bank(true, set, "loaded set");
-    active = set;
-    host.set_mode(TIC_MODE_TRACK);
-  }
-
-  // Steps until the last window of the accumulation in progress
-  uint64_t run_to_last_window() {
-    const uint64_t limit = env.cycle() + 400'000;
-    while (!stats().ended()) {
-      if (env.cycle() > limit) fail(at(env) + "no accumulation ended in 400000 cycles");
-      env.step();
-    }
-    return stats().last_window();
-  }
-
-  // Random SHADOW, HEALTH and GEAR reads while the engine runs, which may
-  // show either value
-  void read_during_update(uint64_t until) {
-    while (env.cycle() + 4 < until) {
-      const uint64_t pick = env.uniform(0, 3);
-      if (pick == 0) {
-        host.read(kHealthRegs[env.uniform(0, 2)]);
-      } else if (pick == 1) {
-        host.read(TIC_REG_GEAR);
-      } else {
-        host.read(coef_addr(false, kKinds[env.uniform(0, 2)],
-                            static_cast<int>(env.uniform(0, tic::kLanes - 1))));
-      }
-      env.step(env.uniform(0, 120));
-    }
-  }
-
-  // Steps through the commit of the update in progress and its window
-  void finish_update() {
-    const uint64_t limit = env.cycle() + 400'000;
-    while (engine().update_count() <= updates || engine().busy()) {
-      if (env.cycle() > limit) fail(at(env) + "no loop commit in 400000 cycles");
-      env.step();
-    }
-  }
-
-  // The host's view after an update: every register the update changes,
-  // read through the bus and compared with the model by the harness, then
-  // checked against rules that need no model
-  std::array<uint32_t, tic::kLoops> check_update(const std::string& what) {
-    ++updates;
-    const tic::CoefSet before = active;
-    const uint32_t count = host.read(TIC_REG_UPDATE_COUNT);
-    const uint32_t gear = host.read(TIC_REG_GEAR);
-    const uint32_t status = host.read(TIC_REG_STATUS);
-    std::array<uint32_t, tic::kLoops> health{};
-    for (int loop = 0; loop < tic::kLoops; ++loop) health[loop] = host.read(kHealthRegs[loop]);
-    active = host.read_bank(true);
-    host.expect_bank(false, active, what + ": shadow after the commit");
-
-    if (count != updates) {
-      fail(at(env) + what + ": UPDATE_COUNT " + std::to_string(count) + ", expected " +
-           std::to_string(updates));
-    }
-    if (status & (TIC_STATUS_UPDATE_BUSY | TIC_STATUS_COMMIT_BUSY)) {
-      fail(at(env) + what + ": STATUS " + hex(status) + " still busy");
-    }
-
-    std::string report = what + ":";
-    for (int loop = 0; loop < tic::kLoops; ++loop) {
-      const tic::CoefKind kind = kKinds[loop];
-      const bool learned = health[loop] & TIC_HEALTH_LEARNED;
-      const uint32_t reason = field(health[loop], TIC_HEALTH_REASON_LSB, 4);
-      const bool clamped = health[loop] & TIC_HEALTH_CLAMPED;
-      const uint32_t last_step = field(health[loop], TIC_HEALTH_LAST_STEP_LSB, 16);
-      const bool enabled = (loop_enable >> loop) & 1u;
-      if (learned != (reason == 0)) fail(at(env) + what + ": LEARNED and REASON disagree");
-      if (!enabled && reason != tic::kReasonDisabled) {
-        fail(at(env) + what + ": disabled " + kLoopNames[loop] + " loop shows REASON " +
-             std::to_string(reason));
-      }
-
-      if (learned) {
-        ++loops[loop].learned_updates;
-        if (last_step > 1024) fail(at(env) + what + ": LAST_STEP above STEP_MAX");
-
-        // Zero-sum rule, unless a lane sits at its clamp
-        if (!clamped && lane_sum(active, kind) != 0) {
-          fail(at(env) + what + ": " + kLoopNames[loop] + " lane sum " +
-               std::to_string(lane_sum(active, kind)) + " after a learned update");
-        }
-        for (int lane = 0; lane < tic::kLanes; ++lane) {
-          const int64_t moved = coef_value(active, kind, lane) - coef_value(before, kind, lane);
-          if (std::llabs(moved) > 2 * static_cast<int64_t>(last_step) + 1) {
-            fail(at(env) + what + ": " + kLoopNames[loop] + " lane " + std::to_string(lane) +
-                 " moved by " + std::to_string(moved) + " with LAST_STEP " +
-                 std::to_string(last_step));
-          }
-        }
-      } else {
-        for (int lane = 0; lane < tic::kLanes; ++lane) {
-          if (coef_value(active, kind, lane) != coef_value(before, kind, lane)) {
-            fail(at(env) + what + ": frozen " + kLoopNames[loop] + " loop moved lane " +
-                 std::to_string(lane));
-          }
-        }
-      }
-
-      // UPDATES counts learned updates, and the reset schedule changes gear
-      // every four of them up to its final gear
-      const uint32_t learned_updates = loops[loop].learned_updates;
-      if (field(health[loop], TIC_HEALTH_UPDATES_LSB, 8) != std::min(learned_updates, 255u)) {
-        fail(at(env) + what + ": " + kLoopNames[loop] + " UPDATES is not the learned count " +
-             std::to_string(learned_updates));
-      }
-      const uint32_t final_gear = loop == 0 ? 5 : 6;
-      if (field(gear, 8 * loop, 5) != std::min(learned_updates / 4, final_gear)) {
-        fail(at(env) + what + ": GEAR " + hex(gear) + " after " +
-             std::to_string(learned_updates) + " learned " + kLoopNames[loop] + " updates");
-      }
-      char text[96];
-      std::snprintf(text, sizeof text, " %s reason %u step %u%s", kLoopNames[loop], reason,
-                    last_step, clamped ? " clamped" : "");
-      report += text;
-    }
-    std::printf("%s\n", report.c_str());
-    std::fflush(stdout);
-    return health;
-  }
-
-  // One update from the end of the accumulation in progress to its checks
-  void update(const std::string& what, bool reads = true) {
-    const uint64_t n_last = run_to_last_window();
-    if (reads) read_during_update(n_last + tic::kLoopCommitDelay);
-    finish_update();
-    check_update(what);
-  }
-
-  void report(const char* name) const {
-    std::printf("%s: %u updates, learned %u/%u/%u, %llu reads inside an update bounded\n", name,
-                updates, loops[0].learned_updates, loops[1].learned_updates,
-                loops[2].learned_updates,
-                static_cast<unsigned long long>(env.loop_bounded_reads()));
-    std::fflush(stdout);
-  }
 };
 
 }  // namespace
@@ -290,7 +63,7 @@ class LoopRun {
 // Range-edge mismatch loaded as the active set, then updates in TRACK on a
 // tone at 0.13 fs
 void test_loop_track(Bench& bench) {
-  LoopRun run(bench);
+  ToneLoopRun run(bench);
   run.start(range_edge_set(bench.env));
   const uint64_t count = bench.env.options.number("updates", 6);
   for (uint64_t i = 1; i <= count; ++i) run.update("update " + std::to_string(i));
@@ -304,7 +77,7 @@ void test_loop_track(Bench& bench) {
 
 // One loop disabled in LOOP_ENABLE holds its loaded values bit-exactly
 void test_loop_disable(Bench& bench) {
-  LoopRun run(bench);
+  ToneLoopRun run(bench);
   const int off = static_cast<int>(bench.env.options.number("disable", bench.env.uniform(0, 2)));
   run.loop_enable = 7u & ~(1u << off);
   const tic::CoefSet loaded = range_edge_set(bench.env);
@@ -323,7 +96,7 @@ void test_loop_disable(Bench& bench) {
 // first cycle in which SNAP_LOCK reads 0 again
 void test_loop_snapshot(Bench& bench) {
   Env& env = bench.env;
-  LoopRun run(bench);
+  ToneLoopRun run(bench);
   run.start(range_edge_set(env));
   run.update("update 1");
 
@@ -373,7 +146,7 @@ void test_loop_snapshot(Bench& bench) {
 // and left alone, calibration state cleared, and a new accumulation
 void test_loop_soft_reset(Bench& bench) {
   Env& env = bench.env;
-  LoopRun run(bench);
+  ToneLoopRun run(bench);
   run.start(range_edge_set(env));
   run.update("update 1");
 
@@ -407,7 +180,7 @@ void test_loop_soft_reset(Bench& bench) {
 // to a+5, and the commit is made
 void test_loop_mode_pending(Bench& bench) {
   Env& env = bench.env;
-  LoopRun run(bench);
+  ToneLoopRun run(bench);
   run.start(range_edge_set(env));
 
   const uint64_t n_last = run.run_to_last_window();
@@ -464,7 +237,7 @@ void test_loop_mode_pending(Bench& bench) {
 // bit-exactly; the update still commits, and the gears stay. A clean
 // accumulation then learns.
 void test_loop_clip(Bench& bench) {
-  LoopRun run(bench);
+  ToneLoopRun run(bench);
   run.source.amplitude = 2300.0;
   run.start(range_edge_set(bench.env));
   const int clipped = static_cast<int>(bench.env.options.number("clipped", 2));
@@ -490,7 +263,7 @@ void test_loop_commit_cycle(Bench& bench) {
   Env& env = bench.env;
   Apb& apb = bench.apb;
   Host& host = bench.host;
-  LoopRun run(bench);
+  ToneLoopRun run(bench);
   run.start(range_edge_set(env));
 
   // One write set up in a-1, held for a..a+4, and the model's commit in a

@@ -14,10 +14,6 @@
 
 namespace tb {
 
-namespace {
-
-constexpr double kTwoPi = 6.283185307179586;
-
 tic::CoefSet read_coefficients(const std::string& path) {
   std::ifstream file(path);
   if (!file) fail("cannot open coefficient file " + path);
@@ -51,6 +47,10 @@ tic::CoefSet read_coefficients(const std::string& path) {
   }
   return set;
 }
+
+namespace {
+
+constexpr double kTwoPi = 6.283185307179586;
 
 std::vector<Word> read_stimulus(const std::string& path) {
   std::ifstream file(path, std::ios::binary);
