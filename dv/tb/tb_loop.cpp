@@ -47,6 +47,7 @@ ToneSource::ToneSource(Bench& bench) : env_(bench.env) {
 ToneSource::~ToneSource() { env_.remove(id_); }
 
 void ToneSource::next() {
+  if (!enabled) return;
   tic::PortIn& in = env_.in;
   in.adc_valid = true;
   in.rx_window = rx_open;

@@ -38,6 +38,9 @@ class ToneSource {
   std::array<double, tic::kLanes> lane_gain{};
   bool rx_open = true;
 
+  // A test that drives the ports itself turns the tone off
+  bool enabled = true;
+
  private:
   void next();
 
@@ -84,8 +87,11 @@ class LoopRun {
   Apb& apb;
   ToneSource source;
 
+  uint32_t log_windows = 12;
   uint32_t loop_enable = 7;
-  uint32_t update_cfg() const { return 12u | (loop_enable << TIC_UPDATE_CFG_LOOP_ENABLE_LSB); }
+  uint32_t update_cfg() const {
+    return log_windows | (loop_enable << TIC_UPDATE_CFG_LOOP_ENABLE_LSB);
+  }
   uint32_t irq_enable = TIC_IRQ_UPDATE_DONE;
 
   // Gear schedule the checks expect: the reset schedule, or every loop in

@@ -48,6 +48,7 @@ const std::vector<TestEntry>& test_table() {
       {"starve", test_starve},
       {"monitor_reset", test_monitor_reset},
       {"power_cycle", test_power_cycle},
+      {"track", test_track},
   };
   return table;
 }
