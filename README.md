@@ -83,7 +83,7 @@ OpenROAD-flow-scripts with the ASAP7 platform, and Python 3 with NumPy and
 SciPy. The test command is
 
 ```
-make lint test elab mutants
+make lint test elab mutants coverage
 ```
 
 which is what `.ci/run` runs after installing what it needs.
