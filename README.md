@@ -54,7 +54,16 @@ coefficients from them.
   lane sums, a clip count and the concentration detector's block sums, all
   readable through a statistics window.
 - Coefficient snapshot with a CRC-32 and restore that commits only on a
-  matching CRC.
+  matching CRC, which puts every loop in its final gear, so a radio comes up
+  calibrated after a power cycle.
+- Loop engine for offset, gain and skew: update tests that freeze single
+  loops (clipping, low power, a tone on or near k·fs/16, the window-phase
+  spread, near fs/2 and near DC), errors against the lane mean with
+  leading-one normalisation, dithered shift steps with clamps and leakage, an
+  exact zero-sum step and a gear schedule per loop.
+- Per-loop health (learned, freeze reason, converged, diverged, clamped,
+  updates, last step), convergence and divergence monitors, a starvation
+  counter and an update-done event, all behind one interrupt.
 - Soft reset of the calibration state that leaves coefficients,
   configuration and the correction path untouched.
 
@@ -109,6 +118,14 @@ Every figure below was measured in this tree with the make target named.
 | Correction path bit-exact against the reference model | 0 mismatches, 2,000,000 cycles of random coefficients | | `make test` (`random_coef`) |
 | Statistics of every accumulation bit-exact, W = 12 to 16, with receive gaps, AGC steps, valid drops, clipping bursts and resets | 0 mismatches | | `make test` (`stats_*`, `tic_stats` unit lines) |
 | Every committed coefficient and health field bit-exact over TRACK updates | 0 mismatches | | `make test` (`loop_*`) |
+| Monitors, starvation counter, interrupt and health fields against the model, including a power cycle through SNAPSHOT and RESTORE | 0 mismatches | | `make test` (`monitor_*`, `starve`, `irq_same_cycle`, `power_cycle`) |
+| Convergence on the RTL from range-edge mismatch, image spurs after 40 updates by FFT, -1 dBFS tones 0.02 to 0.40 fs (mismatch seed 7) | -73.8 (0.05 fs) to -55.6 dBFS (0.13 fs); only 0.05 fs meets the target | -72 dBFS | `make sweep` (nine tones listed) |
+| Same runs, offset spurs, tones | -101.1 to -93.0 dBFS | -85 dBFS | `make sweep` |
+| Same runs, -6 dBFS noise, image and offset | -54.5 and -88.2 dBFS | -72 and -85 dBFS | `make sweep` (listed) |
+| Measured spurs against first-order theory from the residual mismatch | 18 of 18 cases agree | 10 % + -106 dBFS | `make sweep` |
+| Corner cases on the RTL: tone on 3·fs/16, at 0.49 fs, 0.5 ps skew step, receive gaps with AGC steps, clipping bursts, power cycle | freezes, exact holds and restore as specified | | `make sweep`; `make test` runs t0.13 and clip |
+| Tone 101 kHz above fs/16 | offset loop frozen, gain residual -31.8 dB, skew residual -6.0 dB | 20 dB (the case's own check) | `make sweep` (listed) |
+| Line and branch coverage of the RTL over both test lists | 99.5 % and 98.2 %, every cover point hit | 90 % | `make coverage` |
 | Image spurs with ideal coefficients, -1 dBFS tones 0.02 to 0.40 fs | -104.0 to -87.2 dBFS | path share -82, target -72 dBFS | `make test` (oracle) |
 | Offset spurs with ideal coefficients, tones | -107.3 to -105.6 dBFS | path share -95, target -85 dBFS | `make test` (oracle) |
 | Image and offset spurs with ideal coefficients, -6 dBFS noise | -101.4 and -106.6 dBFS (residual fit) | -82 and -95 dBFS | `make test` (oracle) |
@@ -126,26 +143,34 @@ The oracle loads coefficients computed from the known mismatch, so it
 measures the precision of the correction path alone, against the path's own
 share of the targets (*Pecos-TIADC design description*, Error budget). The
 study runs the specified calibration algorithm in double precision with
-bit-exact integer statistics. The RTL loop tests compare with the model over
-a few updates and do not yet measure spurs.
+bit-exact integer statistics. The sweep runs the RTL itself: the converter
+model writes each case's stimulus from a named seed, the harness runs 40
+updates in TRACK and compares every committed coefficient with the C++
+model, and the FFT of the output after the last commit gives the spurs,
+which are checked against the targets and against first-order theory from
+the residual mismatch.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
+| The RTL convergence sweep misses the image target in ten of eleven cases and the offset target for noise after 40 updates (figures above). | `make sweep`, listed per case in `dv/tests/known_issues.txt`. The measured spurs agree with first-order theory from the committed coefficients in every case, so the miss is the estimators' window-phase term below, not the hardware. |
 | The image target is not met by the algorithm: -1 dBFS tones reach -74.0 to -55.6 dBFS after 40 updates (mean of updates 31 to 40) and -6 dBFS noise -59.4 dBFS, against -72 dBFS. | `make study`. Every sample of a window sees the same tone phase, so the lane powers and pair products of an update carry a term shaped like a gain or skew pattern. Estimators that cancel it are blind to two gain and skew combinations, and those that learn them must average it out; ideal averaging over 40 x 2^12 windows leaves -57.5 to -67.7 dBFS for tones and -61.8 dBFS for noise. Two attempts, the second with window-phase-cancelling estimators for gain and skew together (*Pecos-TIADC calibration algorithm*, Window-phase limit). |
 | The offset target is missed for -6 dBFS noise: -72.1 dBFS against -85 dBFS. | `make study`. The lane means learn the noise's own content at k·fs/16; no blind estimator separates the two within 40 updates. |
 | Tones exactly on an odd multiple of fs/32 freeze the gain and skew loops. | The spread test fires within about 2e-7 fs of a multiple of fs/32, where every lane sees one value per update and first-order estimators drive the gains to their limits. Such tones lie inside the target range. |
 | The block is over its area budget. | `make synth`, figures in the table above. The correction path was redesigned from an error budget (54,556 to 39,798 cells); a second attempt with hand-planned carry-save trees reached 31,445 but slowed the harness tenfold and was taken back. The statistics side was rebuilt with kept full-adder chains and clock gates. The loop engine (about 15,000 cells) was built for correctness first and is the largest item of the calibration side, whose budget is 10,000. |
 | Two oracle cases exceed the correction path's own -82 dBFS image share: every lane at ±1 ps in ++-- pairs at 0.40 fs gives -78.7 dBFS and alternating at 0.40 fs -81.4 dBFS, with ideal coefficients. | The differentiator works on the skewed stream, which leaves a second-order term, and its flatness error peaks at the band edge. Both stay under the -72 dBFS target. Listed in `dv/tests/known_issues.txt`. |
 | A legal period-4 pattern of gains, skews and ±31 LSB offsets leaves a -93.6 dBFS offset spur with host-loaded ideal coefficients, against the path's -95 dBFS share. | Found by the error-budget review. The truncated gain rows lose 0 to 2.2 units of 2^-6 LSB depending on the lane's Booth digits. The offset loop absorbs this in TRACK; no test covers the host-loaded case yet. |
-| The convergence and divergence monitors and the starvation counter are not built. | HEALTH_*.CONVERGED and DIVERGED read 0, IRQ_STATUS bits 0 to 6 and 9 are never set. |
-| No closed-loop RTL run measures spurs yet, and the power-cycle restore flow is not tested. | The loop tests compare every committed coefficient with the model over a few updates; the convergence sweep with FFT spur measurement of the RTL output is still to be built. |
 | Mutants M48 to M51 in the loop engine survive their test `loop_track 4101`. | The loop's tests compare every committed value with the model but do not yet reach these cases (a reset value, a program stage condition, a reset condition and a limb select). Listed in `dv/tests/known_issues.txt`; each needs a test or a proof. |
 | `tic_loop.sv` holds about 900 lines of logic. | Over the house guideline of about 600; its update program is one state machine. |
 | The lane-mean assertion on committed gains and skews covers only loops that learned without a clamped lane. | After a clamp that follows the zero-sum step the lane mean may legitimately leave ±16 LSB, as the calibration algorithm allows. |
 | STAT_M and STAT_COUNT are checked from their latest cycle only. | The model treats the specification's "from cycle n+8" as a bound, so a lane sum that changed a cycle early would not be caught. |
 | The area savings of the calibration side depend on the flow keeping every module. | The kept full-adder and majority modules are mapped one by one; with a module keep size set, the flow's final mapping would rebuild the chains as fast adders. |
 | `make synth TOP=<unit>` works only for `tic_top` and for units with flat ports. | slang refuses a top module with interface ports. Unit counts come from the `tic_top` run. |
-| Coverage, formal and `make pnr` targets are not built. | They are due once every unit runs at the top level, and for a release. |
 | `$isunknown` checks in the bound checkers cannot fire in Verilator. | Verilator models two states. Unknown values are covered by the random initial state of every test instead. |
+| The zero-sum step can leave the lane mean of gain or skew beyond the requirements' 16 LSB when lanes clamp during pull-in (review case L2 in the design review, about a quarter of the reviewer's model runs). | One pass of the rule lets clamped lanes lose their share. Repeated passes fix it but need bank cycles the update program does not have to spare; not yet done. |
+| The zero-sum remainder always starts at lane 0, which keeps a small standing pattern on lanes 0 and 15 (review case L3, about -89.8 dBFS offset and -80 dBFS image at 0.40 fs in the reviewer's model). | Inside the targets. Rotating the start lane with UPDATE_COUNT removes it; not yet done. |
+| The skew loop learns at 0.02 to 0.05 fs, where its estimator has little sensitivity, and a later tone elsewhere sees the damage for hundreds of updates (review case L1). | A skew step scaled with sensitivity, or a skew freeze below about 0.03 fs, is still to be studied. |
+| The offset test compares absolute offsets, so a host-loaded set with a common offset above 40 LSB keeps the offset loop frozen (review case L4). | The test should use offsets relative to the lane mean; not yet done. |
+| A SOFT_RESET whose access phase is in cycle a - 1 of a loop commit acts at the end of cycle a, and the order of the update's events and the clearing at that edge is not specified (review case L8). | No test places a soft reset there. |
+| Formal proofs (`make formal`) and `make pnr` are not built. | Formal is due now that every unit runs at the top level; `make pnr` is for a release. |
