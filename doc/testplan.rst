@@ -581,8 +581,6 @@ test yet.
      - Expected result
    * - Tone exactly at fs/2
      - Offsets held for the fs/2 tone above 32 LSB
-   * - Tone at 5·fs/32
-     - Offsets converge, gains and skews bit-exact
    * - -0.6 dBFS tone near the statistics level
      - Gain loop stable with the tap saturated at the level
    * - Clipping burst with DC
@@ -591,5 +589,7 @@ test yet.
      - Common offset does not move (zero-sum step)
    * - Low power, then traffic
      - Gear counts advance only on updates in which a loop learned
-   * - Lane-mean invariant
-     - Gain and skew lane means within 16 LSB of zero at every commit
+   * - Lane-mean invariant with clamped lanes
+     - Gain and skew lane means within 16 LSB of zero at every commit, also
+       after a lane clamps (the bound checker covers updates without a
+       clamped lane)
