@@ -547,6 +547,14 @@ and the sequencer takes it in that cycle unless the snapshot lock is held or
 being taken. The health fields, GEAR and UPDATE_COUNT load at the end of the
 commit cycle a, and the busy state lasts to a+4.
 
+The engine is built for area rather than speed, because the update has far
+more cycles than it needs. ``tic_loop`` keeps the configuration of the
+update, the test flags and reasons, the normalisation amounts, the zero-sum
+pass and the commit. ``tic_loop_program`` runs the program,
+``tic_loop_calc`` is the datapath, ``tic_loop_step`` turns errors into new
+coefficients, and ``tic_loop_status`` and ``tic_monitor`` keep the health
+fields and the monitors.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 12 64
@@ -559,10 +567,10 @@ commit cycle a, and the busy state lasts to a+4.
      - SP in ACC and SR in Y over one lane RAM pass, then SM from the lane
        sums
    * - Mantissas
-     - 6
+     - 12
      - lead(SP), E, mP and mR
    * - Tests
-     - 236
+     - 246
      - low power, near fs/2, near DC, concentration, then the offset and
        spread tests at about 6 cycles per lane
    * - Offset and gain loops
@@ -570,21 +578,24 @@ commit cycle a, and the busy state lasts to a+4.
      - error, step pipeline into the shadow, then the zero-sum pass
    * - Skew loop
      - 383
-     - mP (mP - mR) and pm in 75 cycles, then 19 cycles per lane and the
+     - mP (mP - mR) and pm in 75 cycles, then 18 cycles per lane and the
        zero-sum pass
    * - Commit
      - to 976
      - wait for the commit cycle
 
 With every loop learning and nothing else on the bank's read port the program
-needs 800 of its 976 cycles. The CRC walk of a SNAPSHOT has priority on that
-port and stalls the engine for up to 48 cycles, so the margin covers three
-walks in one update. The commit is only ever late when the host keeps the
-port busier than that, and the bound checker reports it.
+needs 816 of its 976 cycles (figures of the loop_track test with the default
+configuration). The CRC walk of a SNAPSHOT has priority on that port and
+stalls the engine for up to 48 cycles, so the margin covers three walks in
+one update at the default settings. The largest shift settings of FREEZE_CFG
+lengthen the tests by up to about 20 cycles, which leaves room for two walks.
+The commit is only ever late when the host keeps the port busier than that,
+and the bound checker reports it.
 
 Datapath. ``tic_loop_calc`` has one 78-bit accumulator with a single adder
 in front of it. Each cycle it loads, adds or subtracts one operand (scaled by
-1, 2, 16 or 32), shifts right by an amount up to 77, or adds a product. Y (53
+1, 2, 16 or 32), shifts right by 8, 4 or 1 bit, or adds a product. Y (53
 bits) and TMP (50 bits) hold wide operands and test limits, and SP, SR, SM,
 mP and mR sit in registers of their own. A multiply takes a small operand of
 up to 27 bits in two 13-bit limbs and a wide one of up to 53 bits in up to
@@ -592,8 +603,21 @@ four, issues one 14 x 14 product per cycle to the shared multiplier and adds
 each product at its limb offset two cycles later. The top limb of each
 operand is signed and one bit wider, which is why the multiplier's operands
 are 14 bits. All adds wrap at 78 bits, so partial sums of a multiply may
-overflow as long as the result fits. The widest add is 78 bits, which a
-prefix adder resolves in less depth than two 32-bit adds in series.
+overflow as long as the result fits.
+
+The accumulator's adder and Y's adder are carry-select adders of ripple
+blocks (``tic_loop_add``). The low block ripples from the carry in, and each
+block above it is built twice, for a carry in of zero and of one, and picked
+by the carry of the block below. With an 18-bit low block and three 20-bit
+blocks the 78-bit add has the depth of one 20-bit chain and a few
+multiplexers, at about 600 cells instead of the roughly 1,500 of the prefix
+adder the mapper builds for ``a + b``.
+
+Shifts. The tests shift ACC right by amounts up to W + CONC_SHIFT, and the
+mantissas by E. A shift is a program stage that repeats: the program keeps
+the amount still to go and shifts by 8, 4 or 1 bit per cycle, so an amount
+of 14 takes four cycles. This costs about 16 cycles per update at the default
+settings and saves the 78-bit barrel shifter.
 
 Tests without left shifts. Each test is brought to one add and a sign or
 magnitude check. ``x << k < SP`` is tested as ``x + ((-SP) >>> k) < 0``, the
@@ -619,20 +643,85 @@ on the last limb of the first, and R of the next lane is loaded into TMP while
 it runs.
 
 Normalisation. The error of a lane is ACC shifted right by the loop's amount
-(lead(C) - 1, lead(SP) - 15 or lead(mP (mP - mR)) + E - 20) and saturated to
-24 bits in the same cycle. A negative amount of -k uses the same shifter by
-23 - k: the value fits exactly when nothing is left above that bit, and the
-low 24 bits are then shifted left by k.
+k (lead(C) - 1, lead(SP) - 15 or lead(mP (mP - mR)) + E - 20) and saturated
+to 24 bits, and it is read out of ACC without shifting ACC itself. k is at
+least -20, so ``tic_loop`` hands the datapath j = k + 20, and n' is bits j to
+j + 23 of ``{ACC, 20'b0}``, with the sign above bit 97. A left shift then
+needs no path of its own. The window shifter takes its steps from the
+largest (64) down, so each level keeps only the bits that can still reach the
+window, about 290 multiplexers instead of the 546 of a full 78-bit shifter.
+The value fits exactly when no bit of ACC from k + 23 up differs from the
+sign bit. The leading-one detector works on ACC XOR its sign, so one
+compare of its result with j + 3 decides the saturation, and for a positive
+ACC the same detector gives lead(SP) and lead(mP (mP - mR)).
 
 Steps and the shadow bank. ``tic_loop_step`` takes a lane's error and its
 active coefficient, read through the bank's read port in the launch cycle.
 The dither LFSR takes its sixteen steps in that cycle, and three register
-stages later v[l] is written to the shadow copy while the vector sum T and
-the largest step accumulate. The shadow bank serves as the store for v[l], so
-the zero-sum pass reads each shadow value back, subtracts ``m + (l < rest)``,
-clamps and writes it again. A frozen loop's pass copies the active value
-instead. Host writes to the shadow are refused in TRACK, so the loop has the
-write port to itself.
+stages later v[l] is written to the shadow copy. The vector sum T and the
+largest step take the lane one cycle after its write. The rounding needs no
+shift of the dither. With ``X = (n' * 2^16) >>> SHIFT`` and s the LFSR state,
+
+.. code-block:: text
+
+   (n' + d) >>> SHIFT = (X >>> 16) + c
+   c = carry out of X[15:0] + s
+
+for SHIFT on either side of 16, because the low bits of s that d drops can
+never carry into bit 16. The clamp to STEP_MAX compares ``(X >>> 16) + c``
+with two carry chains that take c as their carry in, so the sum is formed
+only on the 17 bits that remain when no clamp applies. For example, with
+SHIFT = 6, n' = 1000 and s = 0x8000, d = 32 and (1000 + 32) >>> 6 = 16.
+X >>> 16 is 15 and X[15:0] is 40 * 1024 = 0xA000, so c = 1 and the result is
+again 16. Every add and compare of the pipeline is a ripple chain, and no
+stage holds more than two in series.
+
+The shadow bank serves as the store for v[l], so the zero-sum pass reads each
+shadow value back, subtracts ``m + (l < rest)`` in one ripple add, clamps and
+writes it again. A frozen loop's pass copies the active value instead. Host
+writes to the shadow are refused in TRACK, so the loop has the write port to
+itself.
+
+Area. Registers that load seldom sit behind ``tic_clock_gate``: the
+configuration of the update, ACC, Y, TMP, SP, SR, SM, mP, mR and the inputs
+of the step pipeline. The lane sum of the current lane is picked from the
+sixteen lane sums one-hot, ANDed and ORed, and the clip test compares CL with
+a one-hot limit in a carry chain. ASAP7 synthesis gives these cells, counted
+with the flow of ``make synth``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Module
+     - Before
+     - Now
+   * - ``tic_loop`` (own logic, clock gates and chains)
+     - 3,998
+     - 1,824
+   * - ``tic_loop_program``
+     - (in ``tic_loop``)
+     - 701
+   * - ``tic_loop_calc`` (with ``tic_loop_add``)
+     - 7,748
+     - 5,036
+   * - ``tic_loop_step``
+     - 2,345
+     - 1,492
+   * - ``tic_loop_status``
+     - 1,307
+     - 1,246
+   * - Loop engine without ``tic_monitor``
+     - 15,398
+     - 10,299
+
+These are the figures of the loop engine synthesized on its own.
+``tic_loop_status`` is unchanged, so its figure only moves with the mapper.
+The calibration side must stay under 10,000 cells, and the loop engine's
+share of that is 5,000 cells, which it does not meet yet. Most of what
+remains is the 78-bit datapath itself: the operand selects in front of the
+adder, the limb placement of products, Y with its adder and the buffers that
+the mapper adds for selects that fan out over 78 bits.
 
 .. list-table::
    :header-rows: 1

@@ -1,12 +1,12 @@
 // Loop engine: update tests, the three loops, commit and loop health
 //
 // An update starts in cycle n_last + 48, six cycles after the statistics
-// engine raises done, and runs a fixed program over the lane RAM, the lane
-// sums and the active bank: sums and mantissas, the update tests, then the
-// offset, gain and skew loops in turn. A loop that learns sends its lane
-// errors through tic_loop_step into the shadow bank and then makes the vector
-// sum zero in a second pass over the shadow, while a frozen loop copies its
-// active values. The commit is requested for cycle n_last + 1024, and
+// engine raises done, and tic_loop_program runs it over the lane RAM, the
+// lane sums and the active bank: sums and mantissas, the update tests, then
+// the offset, gain and skew loops in turn. A loop that learns sends its lane
+// errors through tic_loop_step into the shadow bank, and the fill pass here
+// then makes the vector sum zero over the shadow, while a frozen loop copies
+// its active values. The commit is requested for cycle n_last + 1024, and
 // tic_loop_status takes the update's results when it takes effect.
 
 module tic_loop
@@ -41,39 +41,13 @@ module tic_loop
   localparam int unsigned StartDelay = 6;
   localparam int unsigned CommitDelay = 976;
   localparam int unsigned CycleWidth = 10;
-  localparam int unsigned StageWidth = 5;
   localparam int unsigned LaneCountWidth = LaneIdxWidth + 1;
-  localparam int unsigned LastLane = NumLanes - 1;
   localparam int unsigned CommitWindowCycles = SkewCommitDelay + 1;
   localparam int unsigned MantLeadBias = MantPWidth - 1;
-  localparam int unsigned GainLeadBias = 15;
-  localparam int unsigned SkewLeadBias = 20;
-  localparam int unsigned PowerTestShift = 4;
+  localparam int unsigned OffsetNormBias = LoopNormBias - 1;
+  localparam int unsigned GainNormBias = LoopNormBias - 15;
   localparam int unsigned MeanShift = 4;
-  localparam int unsigned AmountWidth = LoopShiftWidth + 2;
   localparam int unsigned CorrectedWidth = OffsetWidth + 3;
-  localparam int signed ErrorTopBit = LoopErrorWidth - 1;
-
-  typedef enum logic [4:0] {
-    LoopIdle,
-    LoopSums,
-    LoopLaneTotal,
-    LoopMantissa,
-    LoopPowerTest,
-    LoopRatioTest,
-    LoopConcTest,
-    LoopOffsetTest,
-    LoopSpreadTest,
-    LoopDecide,
-    LoopOffsetSteps,
-    LoopGainSteps,
-    LoopSkewPrepare,
-    LoopSkewSteps,
-    LoopDrain,
-    LoopFill,
-    LoopCommit,
-    LoopCommitWindow
-  } loop_state_e;
 
   // Configuration taken when the update starts
   typedef struct packed {
@@ -93,18 +67,15 @@ module tic_loop
   } update_cfg_t;
 
   loop_state_e state;
-  loop_state_e state_next;
-  logic [StageWidth-1:0] stage;
-  logic [StageWidth-1:0] stage_next;
+  logic [LoopStageWidth-1:0] stage;
   logic [LaneCountWidth-1:0] lane;
-  logic [LaneCountWidth-1:0] lane_next;
   loop_e loop_sel;
-  logic last_lane;
   logic start;
   logic [2:0] ready_count;
   logic [CycleWidth-1:0] update_cycle;
   logic [1:0] window_cycle;
   update_cfg_t cfg;
+  logic cfg_clk;
   logic [4:0] log_windows;
 
   // Test results and the update's outcome
@@ -117,6 +88,7 @@ module tic_loop
   logic spread_hit;
   logic clipping;
   logic [ClipCountWidth-1:0] clip_limit;
+  logic [5:0] clip_position;
   reason_e [NumLoops-1:0] reason_next;
   reason_e [NumLoops-1:0] reason;
   logic [NumLoops-1:0] learn;
@@ -128,12 +100,11 @@ module tic_loop
   logic [4:0] mant_shift;
   logic [LoopShiftWidth-1:0] lead_product;
   logic [4:0] lead_count;
-  logic signed [AmountWidth-1:0] amount;
 
   // Datapath
   loop_calc_op_t op;
-  logic [LoopShiftWidth-1:0] shift_amount;
-  logic [4:0] left_amount;
+  loop_shift_e shift_step;
+  logic [LoopShiftWidth-1:0] norm_position;
   logic acc_negative;
   logic hit;
   logic [LoopShiftWidth-1:0] lead;
@@ -151,15 +122,20 @@ module tic_loop
   logic [VectorSumWidth-1:0] total;
   logic [StepWidth-1:0] step_largest;
   logic step_busy;
-  logic [NumLoops-1:0][4:0] loop_shift;
+  step_cfg_t step_loop;
+  logic [4:0] loop_shift;
   logic fill_valid;
   logic [LaneIdxWidth-1:0] fill_lane;
   logic [CoefWidth-1:0] fill_value;
   logic signed [CorrectedWidth-1:0] corrected;
+  logic fill_below_rest;
+  logic correct_carry;
   logic [CoefWidth-1:0] fill_write;
   logic signed [CoefWidth-1:0] range_low;
   logic signed [CoefWidth-1:0] range_high;
   logic fill_end;
+
+  logic [LaneSumWidth-1:0] lane_sum_picked;
 
   // Bank requests
   logic rd_req;
@@ -203,44 +179,43 @@ module tic_loop
     else if (ctrl.acc_start) log_windows <= cal_cfg.log_windows;
   end
 
-  always_ff @(posedge clk) begin
-    if (start) begin
-      cfg.loop_enable <= cal_cfg.loop_enable;
-      cfg.step <= cal_cfg.step;
-      cfg.step_max <= cal_cfg.step_max;
-      cfg.power_floor <= cal_cfg.power_floor;
-      cfg.clip_shift <= cal_cfg.clip_shift;
-      cfg.spread_shift <= cal_cfg.spread_shift;
-      cfg.nyquist_shift <= cal_cfg.nyquist_shift;
-      cfg.dc_shift <= cal_cfg.dc_shift;
-      cfg.conc_shift <= cal_cfg.conc_shift;
-      cfg.conv_threshold <= cal_cfg.conv_threshold;
-      cfg.conv_count <= cal_cfg.conv_count;
-      cfg.div_threshold <= cal_cfg.div_threshold;
-      cfg.div_count <= cal_cfg.div_count;
-    end
+  // The configuration loads only at a start, so it sits behind a clock gate
+  tic_clock_gate u_cfg_gate (
+      .clk(clk),
+      .enable(start),
+      .gated_clk(cfg_clk)
+  );
+
+  always_ff @(posedge cfg_clk) begin
+    cfg.loop_enable <= cal_cfg.loop_enable;
+    cfg.step <= cal_cfg.step;
+    cfg.step_max <= cal_cfg.step_max;
+    cfg.power_floor <= cal_cfg.power_floor;
+    cfg.clip_shift <= cal_cfg.clip_shift;
+    cfg.spread_shift <= cal_cfg.spread_shift;
+    cfg.nyquist_shift <= cal_cfg.nyquist_shift;
+    cfg.dc_shift <= cal_cfg.dc_shift;
+    cfg.conc_shift <= cal_cfg.conc_shift;
+    cfg.conv_threshold <= cal_cfg.conv_threshold;
+    cfg.conv_count <= cal_cfg.conv_count;
+    cfg.div_threshold <= cal_cfg.div_threshold;
+    cfg.div_count <= cal_cfg.div_count;
   end
 
-  always_comb begin
-    for (int k = 0; k < NumLoops; k++) begin
-      loop_shift[k] = gear_shift(cfg.step[k].shift_start, cfg.step[k].shift_final,
-                                 cfg.step[k].gear_updates, gear[k]);
-    end
-  end
+  assign step_loop = cfg.step[loop_sel];
+  assign loop_shift = gear_shift(step_loop.shift_start, step_loop.shift_final,
+                                 step_loop.gear_updates, gear[loop_sel]);
 
-  assign last_lane = lane[LaneIdxWidth-1:0] == LaneIdxWidth'(LastLane);
   assign lead_count = leading_one(word_count);
 
   // Normalisation: n = x >>> (lead(C) - 1), (lead(SP) - 15) or
-  // (lead(mP (mP - mR)) + E - 20); a negative amount shifts left
+  // (lead(mP (mP - mR)) + E - 20). The datapath takes the amount biased by
+  // 20, so it is never negative.
   always_comb begin
     case (loop_sel)
-      LoopOffset: amount = AmountWidth'(lead_count) - AmountWidth'(1);
-      LoopGain: amount = AmountWidth'(lead_power) - AmountWidth'(GainLeadBias);
-      default: begin
-        amount = AmountWidth'(lead_product) + AmountWidth'(mant_shift) -
-            AmountWidth'(SkewLeadBias);
-      end
+      LoopOffset: norm_position = LoopShiftWidth'(lead_count) + LoopShiftWidth'(OffsetNormBias);
+      LoopGain: norm_position = lead_power + LoopShiftWidth'(GainNormBias);
+      default: norm_position = lead_product + LoopShiftWidth'(mant_shift);
     endcase
   end
 
@@ -252,584 +227,41 @@ module tic_loop
   assign rd_active = state != LoopFill || !learn[loop_sel];
 
   // Program
-  always_comb begin
-    op = '{
-        acc_op: AccHold,
-        src: SrcZero,
-        scale: Scale1,
-        negate: 1'b0,
-        y_op: YHold,
-        tmp_op: TmpHold,
-        load_power_total: 1'b0,
-        load_pair_total: 1'b0,
-        load_lane_total: 1'b0,
-        load_mant_p: 1'b0,
-        load_mant_r: 1'b0,
-        mac_start: 1'b0,
-        mac_x: XMantP,
-        mac_x_two: 1'b1,
-        mac_wide: WideY,
-        mac_wide_limbs: 2'd3,
-        mac_subtract: 1'b0
-    };
-    shift_amount = '0;
-    left_amount = '0;
-    stat.ram_req = 1'b0;
-    stat.ram_lane = lane[LaneIdxWidth-1:0];
-    launch = 1'b0;
-    state_next = state;
-    stage_next = stage + 1'b1;
-    lane_next = lane;
-
-    if (amount < 0) begin
-      shift_amount = LoopShiftWidth'(ErrorTopBit + amount);
-      left_amount  = 5'(-amount);
-    end else begin
-      shift_amount = LoopShiftWidth'(amount);
-    end
-
-    case (state)
-      LoopIdle: begin
-        stage_next = '0;
-        lane_next  = '0;
-        if (start) begin
-          op.acc_op = AccLoad;
-          op.y_op = YClear;
-          state_next = LoopSums;
-        end
-      end
-
-      // SP into ACC and SR into Y, one lane per cycle
-      LoopSums: begin
-        stat.ram_req = !lane[LaneIdxWidth];
-        lane_next = lane + 1'b1;
-        if (lane != '0) begin
-          op.acc_op = AccAdd;
-          op.src = SrcRamPower;
-          op.y_op = YAddPair;
-        end
-        if (lane[LaneIdxWidth]) begin
-          lane_next  = '0;
-          state_next = LoopLaneTotal;
-        end
-      end
-
-      LoopLaneTotal: begin
-        lane_next = lane + 1'b1;
-        op.src = SrcLaneSum;
-        op.acc_op = AccAdd;
-        if (lane == '0) begin
-          op.load_power_total = 1'b1;
-          op.load_pair_total = 1'b1;
-          op.acc_op = AccLoad;
-        end
-        if (last_lane) begin
-          stage_next = '0;
-          state_next = LoopMantissa;
-        end
-      end
-
-      // E, mP and mR
-      LoopMantissa: begin
-        case (stage)
-          5'd0: begin
-            op.load_lane_total = 1'b1;
-            op.acc_op = AccLoad;
-            op.src = SrcPowerTotal;
-          end
-          5'd1: ;
-          5'd2, 5'd4: begin
-            op.acc_op = AccShift;
-            shift_amount = LoopShiftWidth'(mant_shift);
-          end
-          5'd3: begin
-            op.load_mant_p = 1'b1;
-            op.acc_op = AccLoad;
-            op.src = SrcPairTotal;
-          end
-          default: begin
-            op.load_mant_r = 1'b1;
-            stage_next = '0;
-            state_next = LoopPowerTest;
-          end
-        endcase
-      end
-
-      // (SP >> (W + 4)) < POWER_FLOOR
-      LoopPowerTest: begin
-        case (stage)
-          5'd0: begin
-            op.acc_op = AccLoad;
-            op.src = SrcPowerTotal;
-          end
-          5'd1: begin
-            op.acc_op = AccShift;
-            shift_amount = LoopShiftWidth'(log_windows) + LoopShiftWidth'(PowerTestShift);
-          end
-          5'd2: begin
-            op.acc_op = AccAdd;
-            op.src = SrcFloor;
-            op.negate = 1'b1;
-          end
-          default: begin
-            stage_next = '0;
-            state_next = LoopRatioTest;
-          end
-        endcase
-      end
-
-      // (SP + SR) << NYQUIST_SHIFT < SP, then (SP - SR) << DC_SHIFT < SP,
-      // each as x + floor(-SP / 2^shift) < 0
-      LoopRatioTest: begin
-        case (stage)
-          5'd0: begin
-            op.acc_op = AccLoad;
-            op.src = SrcPowerTotal;
-            op.negate = 1'b1;
-          end
-          5'd1: begin
-            op.acc_op = AccShift;
-            shift_amount = LoopShiftWidth'(second_ratio ? cfg.dc_shift : cfg.nyquist_shift);
-          end
-          5'd2: begin
-            op.tmp_op = TmpLoadAcc;
-            op.acc_op = AccLoad;
-            op.src = SrcPowerTotal;
-          end
-          5'd3: begin
-            op.acc_op = AccAdd;
-            op.src = SrcPairTotal;
-            op.negate = second_ratio;
-          end
-          5'd4: begin
-            op.acc_op = AccAdd;
-            op.src = SrcTmp;
-          end
-          default: begin
-            stage_next = '0;
-            if (second_ratio) state_next = LoopConcTest;
-          end
-        endcase
-      end
-
-      // 4 V > (P[0] + P[1] - 2 R[0]) >> (W + CONC_SHIFT), as
-      // Y - 4 V < 0 with -V = -(BQ >> 10) + (BS >>> 10)^2
-      LoopConcTest: begin
-        case (stage)
-          5'd0: begin
-            stat.ram_req = 1'b1;
-            stat.ram_lane = '0;
-            if (conc_blocks != ConcBlockWidth'(ConcAverageBlocks)) begin
-              stage_next = '0;
-              state_next = LoopOffsetTest;
-            end
-          end
-          5'd1: begin
-            stat.ram_req = 1'b1;
-            stat.ram_lane = LaneIdxWidth'(1);
-            op.acc_op = AccLoad;
-            op.src = SrcRamPower;
-            op.tmp_op = TmpLoadPair;
-          end
-          5'd2: begin
-            op.acc_op = AccAdd;
-            op.src = SrcRamPower;
-          end
-          5'd3: begin
-            op.acc_op = AccAdd;
-            op.src = SrcTmp;
-            op.scale = Scale2;
-            op.negate = 1'b1;
-          end
-          5'd4: begin
-            op.acc_op = AccShift;
-            shift_amount = LoopShiftWidth'(log_windows) + LoopShiftWidth'(cfg.conc_shift);
-          end
-          5'd5: begin
-            op.tmp_op = TmpLoadAcc;
-            op.acc_op = AccLoad;
-            op.src = SrcConcSum;
-          end
-          5'd6: begin
-            op.acc_op = AccShift;
-            shift_amount = LoopShiftWidth'(ConcMomentShift);
-          end
-          5'd7: begin
-            op.y_op = YLoadAcc;
-            op.acc_op = AccLoad;
-            op.src = SrcConcSquare;
-            op.negate = 1'b1;
-          end
-          5'd8: begin
-            op.mac_start = 1'b1;
-            op.mac_x = XYLow;
-            op.mac_x_two = 1'b0;
-            op.mac_wide_limbs = '0;
-          end
-          5'd9: begin
-            if (mac_pending) stage_next = stage;
-          end
-          5'd10, 5'd11: begin
-            op.acc_op = AccAdd;
-            op.src = SrcAcc;
-          end
-          5'd12: begin
-            op.acc_op = AccAdd;
-            op.src = SrcTmp;
-          end
-          default: begin
-            stage_next = '0;
-            state_next = LoopOffsetTest;
-          end
-        endcase
-      end
-
-      // |C o[l] + 2 (16 M[l] - SM)| > 2560 C for any lane
-      LoopOffsetTest: begin
-        case (stage)
-          5'd0: begin
-            op.acc_op = AccLoad;
-            op.mac_start = 1'b1;
-            op.mac_x = XCount;
-            op.mac_wide = WideLimit;
-            op.mac_wide_limbs = '0;
-          end
-          5'd1, 5'd5: begin
-            if (mac_pending) stage_next = stage;
-          end
-          5'd2: begin
-            op.tmp_op = TmpLoadAcc;
-            lane_next = '0;
-          end
-          5'd3: begin
-            if (seq.rd_grant) begin
-              op.y_op = YLoadCoef;
-              op.acc_op = AccLoad;
-              op.src = SrcLaneSum;
-              op.scale = Scale32;
-              op.mac_start = 1'b1;
-              op.mac_x = XCount;
-              op.mac_wide_limbs = '0;
-            end else begin
-              stage_next = stage;
-            end
-          end
-          5'd4: begin
-            op.acc_op = AccAdd;
-            op.src = SrcLaneTotal;
-            op.scale = Scale2;
-            op.negate = 1'b1;
-          end
-          5'd6: begin
-            op.acc_op = AccMagnitude;
-            op.src = SrcTmp;
-            lane_next = lane + 1'b1;
-            if (!last_lane) stage_next = 5'd3;
-          end
-          default: begin
-            stage_next = '0;
-            state_next = LoopSpreadTest;
-          end
-        endcase
-      end
-
-      // |16 P[l] - SP| or |16 R[l] - SR| above SP >> SPREAD_SHIFT
-      LoopSpreadTest: begin
-        case (stage)
-          5'd0: begin
-            op.acc_op = AccLoad;
-            op.src = SrcPowerTotal;
-          end
-          5'd1: begin
-            op.acc_op = AccShift;
-            shift_amount = LoopShiftWidth'(cfg.spread_shift);
-          end
-          5'd2: begin
-            op.tmp_op = TmpLoadAcc;
-            lane_next = '0;
-          end
-          5'd3: stat.ram_req = 1'b1;
-          5'd4: begin
-            op.acc_op = AccLoad;
-            op.src = SrcRamPower;
-            op.scale = Scale16;
-            op.y_op = YLoadPair;
-          end
-          5'd5: begin
-            op.acc_op = AccAdd;
-            op.src = SrcPowerTotal;
-            op.negate = 1'b1;
-          end
-          5'd6, 5'd9: begin
-            op.acc_op = AccMagnitude;
-            op.src = SrcTmp;
-            if (stage == 5'd9) begin
-              stat.ram_req = !last_lane;
-              stat.ram_lane = lane[LaneIdxWidth-1:0] + 1'b1;
-              lane_next = lane + 1'b1;
-              if (!last_lane) stage_next = 5'd4;
-            end
-          end
-          5'd7: begin
-            op.acc_op = AccLoad;
-            op.src = SrcY;
-            op.scale = Scale16;
-          end
-          5'd8: begin
-            op.acc_op = AccAdd;
-            op.src = SrcPairTotal;
-            op.negate = 1'b1;
-          end
-          default: begin
-            stage_next = '0;
-            state_next = LoopDecide;
-          end
-        endcase
-      end
-
-      LoopDecide: begin
-        stage_next = '0;
-        lane_next  = '0;
-        state_next = reason_next[LoopOffset] == ReasonLearned ? LoopOffsetSteps : LoopFill;
-      end
-
-      // n[l] = (16 M[l] - SM) >>> (lead(C) - 1)
-      LoopOffsetSteps: begin
-        case (stage)
-          5'd0: begin
-            op.acc_op = AccLoad;
-            op.src = SrcLaneSum;
-            op.scale = Scale16;
-          end
-          5'd1: begin
-            op.acc_op = AccAdd;
-            op.src = SrcLaneTotal;
-            op.negate = 1'b1;
-          end
-          default: begin
-            stage_next = stage;
-            if (seq.rd_grant) begin
-              launch = 1'b1;
-              lane_next = lane + 1'b1;
-              stage_next = '0;
-              if (last_lane) state_next = LoopDrain;
-            end
-          end
-        endcase
-      end
-
-      // n[l] = (SP - 16 P[l]) >>> (lead(SP) - 15)
-      LoopGainSteps: begin
-        case (stage)
-          5'd0: begin
-            stat.ram_req = 1'b1;
-            op.acc_op = AccLoad;
-            op.src = SrcPowerTotal;
-          end
-          5'd1: begin
-            op.acc_op = AccAdd;
-            op.src = SrcRamPower;
-            op.scale = Scale16;
-            op.negate = 1'b1;
-          end
-          default: begin
-            stage_next = stage;
-            if (seq.rd_grant) begin
-              launch = 1'b1;
-              lane_next = lane + 1'b1;
-              stage_next = '0;
-              if (last_lane) state_next = LoopDrain;
-            end
-          end
-        endcase
-      end
-
-      // mP (mP - mR), then pm = (2 mP SRR - mR SPc) >>> 4 with
-      // SRR = sum of the prefix sums of R and SPc = sum of the pair sums
-      // (P[j] + P[j+1]) over j < l, taken over the lanes
-      LoopSkewPrepare: begin
-        case (stage)
-          5'd0: begin
-            op.acc_op = AccLoad;
-            op.src = SrcMantP;
-          end
-          5'd1: begin
-            op.acc_op = AccAdd;
-            op.src = SrcMantR;
-            op.negate = 1'b1;
-          end
-          5'd2: begin
-            op.y_op = YLoadAcc;
-            op.acc_op = AccLoad;
-          end
-          5'd3: begin
-            op.mac_start = 1'b1;
-            op.mac_wide_limbs = 2'd2;
-          end
-          5'd4, 5'd16: begin
-            if (mac_pending) stage_next = stage;
-          end
-          5'd5, 5'd10: begin
-            op.acc_op = AccLoad;
-            op.y_op = YClear;
-            if (stage == 5'd10) op.tmp_op = TmpLoadAcc;
-            lane_next = '0;
-          end
-          5'd6, 5'd11: begin
-            stat.ram_req = !lane[LaneIdxWidth];
-            lane_next = lane + 1'b1;
-            stage_next = stage;
-            if (lane != '0) begin
-              op.acc_op = AccAdd;
-              op.src = SrcY;
-              op.y_op = stage == 5'd6 ? YAddPower : YAddPair;
-            end
-            if (lane[LaneIdxWidth]) stage_next = stage + 1'b1;
-          end
-          5'd7: begin
-            stat.ram_req = 1'b1;
-            stat.ram_lane = '0;
-            op.acc_op = AccAdd;
-            op.src = SrcAcc;
-          end
-          5'd8: begin
-            op.acc_op = AccAdd;
-            op.src = SrcRamPower;
-            op.scale = Scale16;
-            op.negate = 1'b1;
-          end
-          5'd9: begin
-            op.acc_op = AccAdd;
-            op.src = SrcPowerTotal;
-          end
-          5'd12: begin
-            op.y_op = YLoadAcc;
-            op.acc_op = AccLoad;
-          end
-          5'd13: begin
-            op.mac_start = 1'b1;
-            op.mac_x = XMantPTwice;
-          end
-          5'd14: begin
-            if (mac_issuing) stage_next = stage;
-          end
-          5'd15: begin
-            op.mac_start = 1'b1;
-            op.mac_x = XMantR;
-            op.mac_wide = WideTmp;
-            op.mac_subtract = 1'b1;
-          end
-          5'd17: begin
-            op.acc_op = AccShift;
-            shift_amount = LoopShiftWidth'(MeanShift);
-            stat.ram_req = 1'b1;
-            stat.ram_lane = '0;
-          end
-          default: begin
-            op.tmp_op = TmpLoadPair;
-            stage_next = '0;
-            lane_next = '0;
-            state_next = LoopSkewSteps;
-          end
-        endcase
-      end
-
-      // ACC holds e[l] and TMP holds R[l]. e[l+1] = e[l] - 2 mP R[l] +
-      // mR (P[l] + P[l+1]), the second product starting on the last limb
-      // of the first, and R[l+1] loaded while the second runs.
-      LoopSkewSteps: begin
-        case (stage)
-          5'd0: begin
-            stage_next = stage;
-            if (seq.rd_grant) begin
-              launch = 1'b1;
-              stage_next = 5'd1;
-              if (last_lane) begin
-                state_next = LoopDrain;
-              end else begin
-                stat.ram_req = 1'b1;
-                op.mac_start = 1'b1;
-                op.mac_x = XMantPTwice;
-                op.mac_wide = WideTmp;
-                op.mac_subtract = 1'b1;
-              end
-            end
-          end
-          5'd1: begin
-            stat.ram_req = 1'b1;
-            stat.ram_lane = lane[LaneIdxWidth-1:0] + 1'b1;
-            op.y_op = YLoadPower;
-          end
-          5'd2: op.y_op = YAddPower;
-          5'd3: begin
-            stage_next = stage;
-            if (mac_last) begin
-              op.mac_start = 1'b1;
-              op.mac_x = XMantR;
-              stage_next = 5'd4;
-            end
-          end
-          5'd4: begin
-            stat.ram_req = 1'b1;
-            stat.ram_lane = lane[LaneIdxWidth-1:0] + 1'b1;
-          end
-          5'd5: op.tmp_op = TmpLoadPair;
-          default: begin
-            stage_next = stage;
-            if (!mac_pending) begin
-              stage_next = '0;
-              lane_next  = lane + 1'b1;
-            end
-          end
-        endcase
-      end
-
-      LoopDrain: begin
-        stage_next = '0;
-        lane_next  = '0;
-        if (!step_busy) state_next = LoopFill;
-      end
-
-      // Zero-sum pass over the shadow, or the copy of a frozen loop
-      LoopFill: begin
-        if (rd_req && seq.rd_grant) lane_next = lane + 1'b1;
-        if (fill_end) begin
-          lane_next = '0;
-          stage_next = '0;
-          case (loop_sel)
-            LoopOffset: state_next = learn[LoopGain] ? LoopGainSteps : LoopFill;
-            LoopGain: state_next = learn[LoopSkew] ? LoopSkewPrepare : LoopFill;
-            default: state_next = LoopCommit;
-          endcase
-        end
-      end
-
-      LoopCommit: begin
-        if (seq.commit_take) state_next = LoopCommitWindow;
-      end
-
-      default: begin
-        if (window_cycle == 2'(CommitWindowCycles - 1)) state_next = LoopIdle;
-      end
-    endcase
-  end
-
-  assign fill_end = state == LoopFill && lane[LaneIdxWidth] && !fill_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.soft_reset) begin
-      state <= LoopIdle;
-      stage <= '0;
-      lane <= '0;
-      loop_sel <= LoopOffset;
-    end else begin
-      state <= state_next;
-      stage <= stage_next;
-      lane  <= lane_next;
-      if (state == LoopIdle) loop_sel <= LoopOffset;
-      else if (fill_end) loop_sel <= loop_e'(loop_sel + 1'b1);
-    end
-  end
+  tic_loop_program u_program (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(ctrl.soft_reset),
+      .start(start),
+      .log_windows(log_windows),
+      .spread_shift(cfg.spread_shift),
+      .nyquist_shift(cfg.nyquist_shift),
+      .dc_shift(cfg.dc_shift),
+      .conc_shift(cfg.conc_shift),
+      .conc_complete(conc_blocks == ConcBlockWidth'(ConcAverageBlocks)),
+      .second_ratio(second_ratio),
+      .offset_learns(reason_next[LoopOffset] == ReasonLearned),
+      .gain_learns(learn[LoopGain]),
+      .skew_learns(learn[LoopSkew]),
+      .mant_shift(mant_shift),
+      .mac_issuing(mac_issuing),
+      .mac_last(mac_last),
+      .mac_pending(mac_pending),
+      .step_busy(step_busy),
+      .fill_valid(fill_valid),
+      .rd_grant(seq.rd_grant),
+      .commit_take(seq.commit_take),
+      .window_done(window_cycle == 2'(CommitWindowCycles - 1)),
+      .state(state),
+      .stage(stage),
+      .lane(lane),
+      .loop_sel(loop_sel),
+      .op(op),
+      .shift_step(shift_step),
+      .ram_req(stat.ram_req),
+      .ram_lane(stat.ram_lane),
+      .launch(launch),
+      .fill_end(fill_end)
+  );
 
   // Cycle count of the update and of the commit window
   always_ff @(posedge clk) begin
@@ -882,8 +314,25 @@ module tic_loop
   end
 
   // Reasons, first in the order of the tests
-  assign clip_limit = (ClipCountWidth'(1) << log_windows) >> cfg.clip_shift;
-  assign clipping = clip_count > clip_limit;
+  // CL > (2^W >> CLIP_SHIFT), with the limit a single one at W - CLIP_SHIFT
+  // or zero
+  assign clip_position = {1'b0, log_windows} - {1'b0, cfg.clip_shift};
+
+  always_comb begin
+    clip_limit = '0;
+    for (int b = 0; b < ClipCountWidth; b++) begin
+      clip_limit[b] = clip_position == 6'(b);
+    end
+  end
+
+  tic_carry_chain #(
+      .Width(ClipCountWidth)
+  ) u_clip_test (
+      .a(clip_count),
+      .b(~clip_limit),
+      .carry_in(1'b0),
+      .carry_out(clipping)
+  );
 
   always_comb begin
     for (int k = 0; k < NumLoops; k++) reason_next[k] = ReasonLearned;
@@ -915,16 +364,25 @@ module tic_loop
     end
   end
 
+  // Lane sum of the current lane, decoded one-hot and ORed
+  always_comb begin
+    lane_sum_picked = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      lane_sum_picked |= {LaneSumWidth{lane[LaneIdxWidth-1:0] == LaneIdxWidth'(l)}} & lane_sum[l];
+    end
+  end
+
   // Datapath
   tic_loop_calc u_calc (
       .clk(clk),
       .rst_n(rst_n),
+      .soft_reset(ctrl.soft_reset),
       .op(op),
-      .shift_amount(shift_amount),
-      .left_amount(left_amount),
+      .shift_step(shift_step),
+      .norm_position(norm_position),
       .ram_rdata(stat.ram_rdata),
       .coef(seq.rd_data),
-      .lane_sum(lane_sum[lane[LaneIdxWidth-1:0]]),
+      .lane_sum(lane_sum_picked),
       .conc_sum(conc_sum),
       .conc_square(conc_square),
       .word_count(word_count),
@@ -953,9 +411,9 @@ module tic_loop
       .rst_n(rst_n),
       .soft_reset(ctrl.soft_reset),
       .clear(step_clear),
-      .shift(loop_shift[loop_sel]),
+      .shift(loop_shift),
       .step_max(cfg.step_max[loop_sel]),
-      .leak_shift(cfg.step[loop_sel].leak_shift),
+      .leak_shift(step_loop.leak_shift),
       .offset_range(loop_sel == LoopOffset),
       .launch(launch),
       .lane(lane[LaneIdxWidth-1:0]),
@@ -986,9 +444,17 @@ module tic_loop
   end
 
   // v[l] - m - (l < rest), with m = T >>> 4 and rest = T mod 16
-  assign corrected = CorrectedWidth'(signed'(fill_value)) -
-      CorrectedWidth'(signed'(total[VectorSumWidth-1:MeanShift])) -
-      CorrectedWidth'(fill_lane < total[MeanShift-1:0]);
+  assign fill_below_rest = fill_lane < total[MeanShift-1:0];
+
+  tic_ripple_add #(
+      .Width(CorrectedWidth)
+  ) u_correct (
+      .a(CorrectedWidth'(signed'(fill_value))),
+      .b(~CorrectedWidth'(signed'(total[VectorSumWidth-1:MeanShift]))),
+      .carry_in(!fill_below_rest),
+      .sum(corrected),
+      .carry_out(correct_carry)
+  );
 
   always_comb begin
     fill_write = fill_value;
@@ -1081,7 +547,7 @@ module tic_loop
   // The window engine is idle while done is high and the host comes last,
   // so every lane RAM read of the loop is granted in its cycle
   logic unused_inputs;
-  assign unused_inputs = ^{stat.ram_gnt, cal_cfg.log_windows, cal_cfg.qual_level,
+  assign unused_inputs = ^{stat.ram_gnt, correct_carry, cal_cfg.log_windows, cal_cfg.qual_level,
                            cal_cfg.agc_holdoff, cal_cfg.rx_holdoff};
 
 endmodule

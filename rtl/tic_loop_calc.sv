@@ -1,22 +1,23 @@
 // Loop engine datapath: wide accumulator, limb multiplies and normalisation
 //
-// The control in tic_loop issues one operation per cycle. ACC takes one add,
-// a barrel shift or a product from the shared multiplier, Y and TMP hold the
+// The program issues one operation per cycle. ACC takes one add, a shift by
+// 8, 4 or 1 bit or a product from the shared multiplier, Y and TMP hold the
 // wide operands, and a multiply walks the limbs of its two operands, one
 // 14 x 14 product per cycle, adding each product at its limb offset two
-// cycles after it was issued. A new multiply may start in the cycle of the
-// last product of the one before. Every sum is taken modulo 2^78, so partial
-// sums of a multiply may wrap as long as the result fits.
+// cycles after it was issued. Every sum is taken modulo 2^78, so partial
+// sums of a multiply may wrap as long as the result fits. The error of a
+// lane is read out of ACC as a saturated 24-bit window.
 
 module tic_loop_calc
   import tic_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+    input logic soft_reset,
 
     input loop_calc_op_t op,
-    input logic [LoopShiftWidth-1:0] shift_amount,
-    input logic [4:0] left_amount,
+    input loop_shift_e shift_step,
+    input logic [LoopShiftWidth-1:0] norm_position,
 
     // Operands
     input lane_stat_t ram_rdata,
@@ -44,6 +45,11 @@ module tic_loop_calc
 
   localparam int unsigned XWidth = MantRWidth;
   localparam int unsigned MaxLimbShift = 4;
+  localparam int unsigned AccBlockWidth = 20;
+  localparam int unsigned NormBias = LoopNormBias;
+  localparam int unsigned NormSpanWidth = LoopAccWidth + NormBias;
+  localparam int unsigned NormFitBias = LoopErrorWidth - 1 - NormBias;
+  localparam int unsigned YBlockWidth = 27;
   localparam int signed ErrorMax = 2 ** (LoopErrorWidth - 1) - 1;
   localparam int signed ErrorMin = -(2 ** (LoopErrorWidth - 1));
   localparam int signed MantRMax = 2 ** (MantRWidth - 1) - 1;
@@ -59,12 +65,23 @@ module tic_loop_calc
 
   acc_t acc;
   logic signed [LoopYWidth-1:0] y;
+  logic [LoopYWidth-1:0] y_addend;
+  logic [LoopYWidth-1:0] y_sum;
   logic signed [LoopTmpWidth-1:0] tmp;
   logic [PowerTotalWidth-1:0] power_total;
   logic signed [PairTotalWidth-1:0] pair_total;
   logic signed [LaneTotalWidth-1:0] lane_total;
   logic [MantPWidth-1:0] mant_p;
   logic signed [MantRWidth-1:0] mant_r;
+  logic acc_enable;
+  logic acc_clk;
+  logic y_clk;
+  logic tmp_clk;
+  logic power_total_clk;
+  logic pair_total_clk;
+  logic lane_total_clk;
+  logic mant_p_clk;
+  logic mant_r_clk;
 
   acc_t source;
   acc_t scaled;
@@ -76,10 +93,9 @@ module tic_loop_calc
   acc_t product;
   acc_t acc_next;
 
-  logic shifted_fits;
-  logic shifted_small;
-  logic [LoopErrorWidth-1:0] left_error;
-  logic [LoopErrorWidth-1:0] error_next;
+  logic [LoopAccWidth-1:0] acc_magnitude;
+  logic signed [NormSpanWidth-1:0] window;
+  logic window_fits;
   logic acc_fits_mant_r;
 
   // Multiply state
@@ -155,25 +171,40 @@ module tic_loop_calc
       carry   = op.negate;
       if (op.acc_op == AccLoad) base = '0;
     end
-    sum = base + operand + acc_t'(carry);
   end
 
-  assign shifted = acc >>> shift_amount;
+  tic_loop_add #(
+      .Width(LoopAccWidth),
+      .BlockWidth(AccBlockWidth)
+  ) u_acc_add (
+      .a(base),
+      .b(operand),
+      .carry_in(carry),
+      .sum(sum)
+  );
 
+  // Shifts take several cycles of 8, 4 or 1 bits
   always_comb begin
-    acc_next = acc;
-    if (tag_add.valid) begin
-      acc_next = sum;
-    end else begin
-      case (op.acc_op)
-        AccLoad, AccAdd, AccMagnitude: acc_next = sum;
-        AccShift: acc_next = shifted;
-        default: acc_next = acc;
-      endcase
-    end
+    case (shift_step)
+      ShiftEight: shifted = acc >>> 8;
+      ShiftFour: shifted = acc >>> 4;
+      default: shifted = acc >>> 1;
+    endcase
   end
 
-  always_ff @(posedge clk) begin
+  // ACC only clocks for an add, a product or a shift
+  assign acc_next = !tag_add.valid && op.acc_op == AccShift ? shifted : sum;
+
+  // Registers that hold in most cycles sit behind clock gates
+  assign acc_enable = tag_add.valid || op.acc_op != AccHold;
+
+  tic_clock_gate u_acc_gate (
+      .clk(clk),
+      .enable(acc_enable),
+      .gated_clk(acc_clk)
+  );
+
+  always_ff @(posedge acc_clk) begin
     acc <= acc_next;
   end
 
@@ -187,70 +218,128 @@ module tic_loop_calc
   assign acc_negative = acc[LoopAccWidth-1];
 
   // Wide operands and totals
-  always_ff @(posedge clk) begin
+  assign y_addend = op.y_op == YAddPower ? LoopYWidth'(ram_rdata.power) :
+      LoopYWidth'(signed'(ram_rdata.pair));
+
+  tic_loop_add #(
+      .Width(LoopYWidth),
+      .BlockWidth(YBlockWidth)
+  ) u_y_add (
+      .a(y),
+      .b(y_addend),
+      .carry_in(1'b0),
+      .sum(y_sum)
+  );
+
+  tic_clock_gate u_y_gate (
+      .clk(clk),
+      .enable(op.y_op != YHold),
+      .gated_clk(y_clk)
+  );
+
+  always_ff @(posedge y_clk) begin
     case (op.y_op)
-      YHold: y <= y;
-      YClear: y <= '0;
       YLoadAcc: y <= acc[LoopYWidth-1:0];
       YLoadPower: y <= LoopYWidth'(ram_rdata.power);
       YLoadPair: y <= LoopYWidth'(signed'(ram_rdata.pair));
-      YAddPower: y <= y + LoopYWidth'(ram_rdata.power);
-      YAddPair: y <= y + LoopYWidth'(signed'(ram_rdata.pair));
+      YAddPower, YAddPair: y <= y_sum;
       YLoadCoef: y <= LoopYWidth'(signed'(coef));
-      default: y <= y;
+      default: y <= '0;
     endcase
+  end
 
-    case (op.tmp_op)
-      TmpLoadAcc: tmp <= acc[LoopTmpWidth-1:0];
-      TmpLoadPair: tmp <= LoopTmpWidth'(signed'(ram_rdata.pair));
-      default: tmp <= tmp;
-    endcase
+  tic_clock_gate u_tmp_gate (
+      .clk(clk),
+      .enable(op.tmp_op != TmpHold),
+      .gated_clk(tmp_clk)
+  );
 
-    if (op.load_power_total) power_total <= acc[PowerTotalWidth-1:0];
-    if (op.load_pair_total) pair_total <= y[PairTotalWidth-1:0];
-    if (op.load_lane_total) lane_total <= acc[LaneTotalWidth-1:0];
-    if (op.load_mant_p) mant_p <= acc[MantPWidth-1:0];
-    if (op.load_mant_r) begin
-      if (acc_fits_mant_r) mant_r <= acc[MantRWidth-1:0];
-      else mant_r <= acc_negative ? MantRWidth'(MantRMin) : MantRWidth'(MantRMax);
-    end
+  always_ff @(posedge tmp_clk) begin
+    if (op.tmp_op == TmpLoadPair) tmp <= LoopTmpWidth'(signed'(ram_rdata.pair));
+    else tmp <= acc[LoopTmpWidth-1:0];
+  end
+
+  tic_clock_gate u_power_total_gate (
+      .clk(clk),
+      .enable(op.load_power_total),
+      .gated_clk(power_total_clk)
+  );
+
+  always_ff @(posedge power_total_clk) power_total <= acc[PowerTotalWidth-1:0];
+
+  tic_clock_gate u_pair_total_gate (
+      .clk(clk),
+      .enable(op.load_pair_total),
+      .gated_clk(pair_total_clk)
+  );
+
+  always_ff @(posedge pair_total_clk) pair_total <= y[PairTotalWidth-1:0];
+
+  tic_clock_gate u_lane_total_gate (
+      .clk(clk),
+      .enable(op.load_lane_total),
+      .gated_clk(lane_total_clk)
+  );
+
+  always_ff @(posedge lane_total_clk) lane_total <= acc[LaneTotalWidth-1:0];
+
+  tic_clock_gate u_mant_p_gate (
+      .clk(clk),
+      .enable(op.load_mant_p),
+      .gated_clk(mant_p_clk)
+  );
+
+  always_ff @(posedge mant_p_clk) mant_p <= acc[MantPWidth-1:0];
+
+  tic_clock_gate u_mant_r_gate (
+      .clk(clk),
+      .enable(op.load_mant_r),
+      .gated_clk(mant_r_clk)
+  );
+
+  always_ff @(posedge mant_r_clk) begin
+    if (acc_fits_mant_r) mant_r <= acc[MantRWidth-1:0];
+    else mant_r <= acc_negative ? MantRWidth'(MantRMin) : MantRWidth'(MantRMax);
   end
 
   assign acc_fits_mant_r = acc[LoopAccWidth-1:MantRWidth-1] == '0 ||
       acc[LoopAccWidth-1:MantRWidth-1] == '1;
 
-  // Leading one of a positive accumulator
+  // Leading one of ACC against its sign, which for a positive ACC is its
+  // leading one. It also tells how far ACC reaches for the normalisation.
+  assign acc_magnitude = acc ^ {LoopAccWidth{acc_negative}};
+
   always_comb begin
     lead = '0;
     for (int b = 0; b < LoopAccWidth; b++) begin
-      if (acc[b]) lead = LoopShiftWidth'(b);
+      if (acc_magnitude[b]) lead = LoopShiftWidth'(b);
     end
   end
 
-  // Normalisation to n', registered by the step pipeline. A right shift
-  // keeps bits shift_amount and up. A left shift by k arrives with
-  // shift_amount = 23 - k, so the value fits exactly when nothing is left
-  // above bit 23 - k.
-  assign shifted_fits = shifted[LoopAccWidth-1:LoopErrorWidth-1] == '0 ||
-      shifted[LoopAccWidth-1:LoopErrorWidth-1] == '1;
-  assign shifted_small = shifted == '0 || shifted == '1;
-  assign left_error = acc[LoopErrorWidth-1:0] << left_amount;
+  // Normalisation to n' = sat(ACC >>> k), registered by the step pipeline.
+  // The 24-bit window starts at bit k + 20 of {ACC, 20'b0}, so left shifts
+  // of up to 20 need no shifter of their own, and the value fits exactly
+  // when no bit from k + 23 up differs from the sign. The window is shifted
+  // by the largest step first, so each level keeps only the bits that
+  // still reach the window.
+  always_comb begin
+    window = signed'({acc, NormBias'(0)});
+    for (int b = LoopShiftWidth - 1; b >= 0; b--) begin
+      if (norm_position[b]) window = window >>> (2 ** b);
+    end
+  end
+
+  assign window_fits = {1'b0, lead} < {1'b0, norm_position} + (LoopShiftWidth + 1)'(NormFitBias);
 
   always_comb begin
-    if (left_amount == '0) begin
-      if (shifted_fits) error_next = shifted[LoopErrorWidth-1:0];
-      else error_next = acc_negative ? LoopErrorWidth'(ErrorMin) : LoopErrorWidth'(ErrorMax);
-    end else begin
-      if (shifted_small) error_next = left_error;
-      else error_next = acc_negative ? LoopErrorWidth'(ErrorMin) : LoopErrorWidth'(ErrorMax);
-    end
+    if (window_fits) error = window[LoopErrorWidth-1:0];
+    else error = acc_negative ? LoopErrorWidth'(ErrorMin) : LoopErrorWidth'(ErrorMax);
   end
 
-  assign error = error_next;
-
   // Multiply: limbs of the small operand times limbs of the wide one
+  // A soft reset ends a multiply in flight, since done falls with it
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || soft_reset) begin
       issuing <= 1'b0;
       limb_x <= 1'b0;
       limb_wide <= '0;
@@ -317,7 +406,7 @@ module tic_loop_calc
       };
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || soft_reset) begin
       tag_mid <= '0;
       tag_add <= '0;
     end else begin

@@ -155,11 +155,18 @@ package tic_pkg;
   localparam int unsigned StarveLimitWidth = 24;
 
   // Loop engine accumulator operations
+  // Step of a multi-cycle ACC shift
+  typedef enum logic [1:0] {
+    ShiftOne,
+    ShiftFour,
+    ShiftEight
+  } loop_shift_e;
+
   typedef enum logic [2:0] {
     AccHold,
     AccLoad,       // ACC = src
     AccAdd,        // ACC = ACC + src
-    AccShift,      // ACC = ACC >>> shift_amount
+    AccShift,      // ACC = ACC >>> 8, 4 or 1
     AccMagnitude   // ACC = ACC + src or ACC + ~src, hit when |ACC| > src
   } loop_acc_op_e;
 
@@ -240,6 +247,31 @@ package tic_pkg;
     logic [1:0] mac_wide_limbs;  // limbs of the wide operand minus one
     logic mac_subtract;
   } loop_calc_op_t;
+
+  // Steps of an update in the loop engine's program
+  localparam int unsigned LoopStageWidth = 5;
+  localparam int unsigned LoopNormBias = 20;  // most negative normalisation amount
+
+  typedef enum logic [4:0] {
+    LoopIdle,
+    LoopSums,
+    LoopLaneTotal,
+    LoopMantissa,
+    LoopPowerTest,
+    LoopRatioTest,
+    LoopConcTest,
+    LoopOffsetTest,
+    LoopSpreadTest,
+    LoopDecide,
+    LoopOffsetSteps,
+    LoopGainSteps,
+    LoopSkewPrepare,
+    LoopSkewSteps,
+    LoopDrain,
+    LoopFill,
+    LoopCommit,
+    LoopCommitWindow
+  } loop_state_e;
 
   // One lane RAM word
   typedef struct packed {
