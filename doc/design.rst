@@ -52,11 +52,16 @@ Units
      - One-port RAM wrapper: a behavioural array in simulation, two
        ``fakeram_32x46`` macros in synthesis
    * - ``tic_loop``
-     - Loop engine: update program, update tests, commit request, health,
-       gear and update count
+     - Loop engine: update tests, test results, commit request, shadow
+       writes, monitors and health
+   * - ``tic_loop_program``
+     - Loop engine program: states, stages and the operation of every cycle
    * - ``tic_loop_calc``
      - Loop engine datapath: accumulator, limb multiplies on the shared
-       multiplier, barrel shift and normalisation
+       multiplier, stepped shifts, the leading-one detector and the error
+       window
+   * - ``tic_loop_add``
+     - Carry-select adder of the loop datapath, ripple blocks
    * - ``tic_loop_step``
      - Loop engine step pipeline: dither LFSR, shift, clamp, leakage and
        range
