@@ -441,21 +441,24 @@ The vector is then made to sum to exactly zero:
 
 .. code-block:: text
 
+   r    = UPDATE_COUNT mod 16                        before this update
    T    = v[0] + ... + v[15]
    m    = T >>> 4
    rest = T - 16 * m                                 0..15
-   v[l] = v[l] - m - (l < rest ? 1 : 0)
+   v[l] = v[l] - m - (((l - r) mod 16) < rest ? 1 : 0)
    c'[l] = sat(v[l], lo, hi)
 
 The same rule serves all three loops. Subtracting the floor mean alone would
 leave a remainder of 0 to 15 LSB per update in the vector sum. Applied to the
 offset steps, the remainder piles up in the common offset, at up to 15/16 LSB
 per lane and update, and the common offset reaches its clamp within seconds
-(see *Corner cases*). With the fixed lane order the sum is exactly zero after
-every update unless a lane sits at its clamp after the redistribution, and
-the next update then starts from the clamped vector. A set that the host
-loaded with a non-zero lane mean loses that mean in the first update in
-which the loop learns.
+(see *Corner cases*). The remainder goes to ``rest`` lanes starting at lane
+r, which moves on by one every update. With a fixed start the same low lanes
+would take it in nearly every update and keep a standing pattern on lanes 0
+and 15. The sum is exactly zero after every update unless a lane sits at its
+clamp after the redistribution, and the next update then starts from the
+clamped vector. A set that the host loaded with a non-zero lane mean loses
+that mean in the first update in which the loop learns.
 
 The largest step of the update is ``max |st[l]|`` over the sixteen lanes,
 after leakage and before the zero-sum correction. It feeds the monitors and

@@ -682,7 +682,7 @@ again 16. Every add and compare of the pipeline is a ripple chain, and no
 stage holds more than two in series.
 
 The shadow bank serves as the store for v[l], so the zero-sum pass reads each
-shadow value back, subtracts ``m + (l < rest)`` in one ripple add, clamps and
+shadow value back, subtracts ``m + ((l - r) mod 16 < rest)`` in one ripple add, clamps and
 writes it again. A frozen loop's pass copies the active value instead. Host
 writes to the shadow are refused in TRACK, so the loop has the write port to
 itself.

@@ -374,10 +374,10 @@ snapshot lock with the loop commit.
        standing bias gives an offset spur of about -89.8 dBFS and a skew
        image of about -80 dBFS at 0.40 fs.
      - medium
-     - Not fixed. Rotating the start lane with the update count removes it in
-       the reviewer's model. Both figures are inside the targets. Listed in
-       the known issues.
-     - Review calculation
+     - The remainder now starts at lane ``UPDATE_COUNT mod 16``, which
+       moves on by one every update.
+     - ``loop_*`` and ``power_cycle`` (every committed vector bit-exact
+       against the model); model self-test case with the start at lane 5
    * - L4
      - The offset test compares the absolute offset estimate with 40 LSB. A
        host-loaded set with a common offset of 40.6 LSB in every lane fires

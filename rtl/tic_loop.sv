@@ -443,8 +443,10 @@ module tic_loop
     fill_value <= seq.rd_data;
   end
 
-  // v[l] - m - (l < rest), with m = T >>> 4 and rest = T mod 16
-  assign fill_below_rest = fill_lane < total[MeanShift-1:0];
+  // v[l] - m - ((l - r) mod 16 < rest), with m = T >>> 4, rest = T mod 16
+  // and r the update count mod 16
+  assign fill_below_rest = LaneIdxWidth'(fill_lane - update_count[LaneIdxWidth-1:0]) <
+      total[MeanShift-1:0];
 
   tic_ripple_add #(
       .Width(CorrectedWidth)

@@ -223,14 +223,16 @@ Gear restored_gear(const LoopConfig::Step& step) {
   return gear;
 }
 
-LaneValues zero_sum(const std::array<int64_t, kLanes>& values, int32_t lo, int32_t hi) {
+LaneValues zero_sum(const std::array<int64_t, kLanes>& values, int32_t lo, int32_t hi,
+                    uint32_t start) {
   int64_t total = 0;
   for (const int64_t value : values) total += value;
   const int64_t mean = shift_right(total, 4);
   const int64_t rest = total - 16 * mean;
   LaneValues out{};
   for (int lane = 0; lane < kLanes; ++lane) {
-    const int64_t value = values[lane] - mean - (lane < rest ? 1 : 0);
+    const int64_t order = (lane - static_cast<int64_t>(start % kLanes) + kLanes) % kLanes;
+    const int64_t value = values[lane] - mean - (order < rest ? 1 : 0);
     out[lane] = static_cast<int32_t>(std::clamp<int64_t>(value, lo, hi));
   }
   return out;
@@ -238,7 +240,7 @@ LaneValues zero_sum(const std::array<int64_t, kLanes>& values, int32_t lo, int32
 
 LoopResult loop_step(const LaneErrors& errors, const LaneValues& active, int32_t lo,
                      int32_t hi, uint32_t shift, const LoopConfig::Step& step,
-                     uint16_t& lfsr) {
+                     uint32_t start, uint16_t& lfsr) {
   LoopResult result;
   std::array<int64_t, kLanes> moved{};
   for (int lane = 0; lane < kLanes; ++lane) {
@@ -253,7 +255,7 @@ LoopResult loop_step(const LaneErrors& errors, const LaneValues& active, int32_t
                                              static_cast<uint32_t>(st < 0 ? -st : st));
     moved[lane] = std::clamp<int64_t>(int64_t{active[lane]} + st, lo, hi);
   }
-  result.next = zero_sum(moved, lo, hi);
+  result.next = zero_sum(moved, lo, hi, start);
   for (const int32_t value : result.next) {
     if (value == lo || value == hi) result.clamped = true;
   }
@@ -262,7 +264,7 @@ LoopResult loop_step(const LaneErrors& errors, const LaneValues& active, int32_t
 
 UpdateResult compute_update(const StatSums& sums, uint32_t log_windows, const LoopConfig& config,
                             const CoefSet& active, const std::array<Gear, kLoops>& gears,
-                            uint16_t& lfsr) {
+                            uint32_t update_count, uint16_t& lfsr) {
   UpdateResult result;
   result.next = active;
   result.reason = update_reasons(sums, log_windows, config, active.offset);
@@ -275,7 +277,8 @@ UpdateResult compute_update(const StatSums& sums, uint32_t log_windows, const Lo
     const Range range = coef_range(kind);
     const LoopResult step =
         loop_step(errors, coef_field(active, kind), range.lo, range.hi,
-                  loop_shift(config.step[loop], gears[loop]), config.step[loop], lfsr);
+                  loop_shift(config.step[loop], gears[loop]), config.step[loop],
+                  update_count % kLanes, lfsr);
     coef_field(result.next, kind) = step.next;
     result.learned[loop] = true;
     result.largest_step[loop] = step.largest_step;
@@ -326,7 +329,8 @@ bool LoopEngine::reason_open(uint64_t cycle) const {
 void LoopEngine::compute(const Inputs& inputs, CoefBank& bank) {
   const Statistics& stats = *inputs.statistics;
   const uint32_t log_windows = static_cast<uint32_t>(lead(stats.target_windows()));
-  result_ = compute_update(stats.sums(), log_windows, inputs.config, inputs.active, gears_, lfsr_);
+  result_ = compute_update(stats.sums(), log_windows, inputs.config, inputs.active, gears_,
+                           update_count_, lfsr_);
 
   // Frozen loops write their active values back
   for (int kind = 0; kind < kCoefKinds; ++kind) {

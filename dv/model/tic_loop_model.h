@@ -136,8 +136,10 @@ uint32_t loop_shift(const LoopConfig::Step& step, const Gear& gear);
 void advance_gear(Gear& gear, const LoopConfig::Step& step);
 Gear restored_gear(const LoopConfig::Step& step);
 
-// The zero-sum rule on a vector of new values, clamped to lo..hi at the end
-LaneValues zero_sum(const std::array<int64_t, kLanes>& values, int32_t lo, int32_t hi);
+// The zero-sum rule on a vector of new values, clamped to lo..hi at the end,
+// with the remainder going to the lanes from `start` on
+LaneValues zero_sum(const std::array<int64_t, kLanes>& values, int32_t lo, int32_t hi,
+                    uint32_t start);
 
 // One loop that learns: new vector, largest step and clamp flag. The dither
 // LFSR takes its sixteen steps before every lane.
@@ -148,7 +150,7 @@ struct LoopResult {
 };
 LoopResult loop_step(const LaneErrors& errors, const LaneValues& active, int32_t lo,
                      int32_t hi, uint32_t shift, const LoopConfig::Step& step,
-                     uint16_t& lfsr);
+                     uint32_t start, uint16_t& lfsr);
 
 // A whole update from the statistics and the active set
 struct UpdateResult {
@@ -160,7 +162,7 @@ struct UpdateResult {
 };
 UpdateResult compute_update(const StatSums& sums, uint32_t log_windows, const LoopConfig& config,
                             const CoefSet& active, const std::array<Gear, kLoops>& gears,
-                            uint16_t& lfsr);
+                            uint32_t update_count, uint16_t& lfsr);
 
 // The loop engine of the block, stepped at every clock edge after the
 // statistics.

@@ -989,7 +989,7 @@ void test_zero_sum() {
   // T = 120: m = 7 and a remainder of 8 taken from lanes 0 to 7
   std::array<int64_t, kLanes> v{};
   for (int lane = 0; lane < kLanes; ++lane) v[lane] = lane;
-  tic::LaneValues out = tic::zero_sum(v, -4096, 4095);
+  tic::LaneValues out = tic::zero_sum(v, -4096, 4095, 0);
   check_equal(out[0], -8, "lane 0 after the zero-sum");
   check_equal(out[7], -1, "lane 7 takes the remainder");
   check_equal(out[8], 1, "lane 8 does not");
@@ -1001,15 +1001,25 @@ void test_zero_sum() {
   // T = -17: m = -2 and a remainder of 15
   v.fill(0);
   v[0] = -17;
-  out = tic::zero_sum(v, -2048, 2047);
+  out = tic::zero_sum(v, -2048, 2047, 0);
   check_equal(out[0], -16, "negative total, lane 0");
   check_equal(out[14], 1, "negative total, lane 14");
   check_equal(out[15], 2, "negative total, lane 15");
 
+  // The remainder starts at lane 5 in update 5 (or 21, 37, ...): lanes 5
+  // to 12 take it, and lane 4 is the last in the order
+  for (int lane = 0; lane < kLanes; ++lane) v[lane] = lane;
+  out = tic::zero_sum(v, -4096, 4095, 5);
+  check_equal(out[4], -3, "rotated remainder, lane 4 left out");
+  check_equal(out[5], -3, "rotated remainder, lane 5 first");
+  check_equal(out[12], 4, "rotated remainder, lane 12 last");
+  check_equal(out[13], 6, "rotated remainder, lane 13 left out");
+  check_equal(out[0], -7, "rotated remainder, lane 0 left out");
+
   // A lane pushed past its range is clamped and the sum is left at 3584
   v.fill(4095);
   v[0] = -4096;
-  out = tic::zero_sum(v, -4096, 4095);
+  out = tic::zero_sum(v, -4096, 4095, 0);
   check_equal(out[0], -4096, "lane clamped after the redistribution");
   check_equal(out[1], 512, "other lanes after the redistribution");
 }
@@ -1025,7 +1035,7 @@ void test_loop_step() {
   active[0] = 4000;
   active[1] = -4000;
   uint16_t lfsr = tic::kDitherSeed;
-  tic::LoopResult result = tic::loop_step(errors, active, -4096, 4095, 1, step, lfsr);
+  tic::LoopResult result = tic::loop_step(errors, active, -4096, 4095, 1, step, 0, lfsr);
   check_equal(result.next[0], 4095, "stepped lane clamped high");
   check_equal(result.next[1], -4096, "stepped lane clamped low");
   check_equal(result.next[2], 0, "unstepped lane");
@@ -1046,7 +1056,7 @@ void test_loop_step() {
   active[3] = 7;
   step.leak_shift = 2;
   lfsr = tic::kDitherSeed;
-  result = tic::loop_step(errors, active, -2048, 2047, 6, step, lfsr);
+  result = tic::loop_step(errors, active, -2048, 2047, 6, step, 0, lfsr);
   check_equal(result.next[0], 1, "dithered step up");
   check_equal(result.next[1], -2, "dithered step down");
   check_equal(result.next[2], -5, "leakage of -7 >>> 2 = -2");

@@ -238,15 +238,16 @@ def asr(value: int, shift: int) -> int:
     return value >> shift if shift >= 0 else value << -shift
 
 
-def zero_sum(values: list[int]) -> list[int]:
-    """Subtract the floor mean, then one more from the first lanes of the remainder."""
+def zero_sum(values: list[int], start: int) -> list[int]:
+    """Subtract the floor mean, then one more from `rest` lanes from lane `start` on."""
     total = sum(values)
     mean = total >> 4
     rest = total - 16 * mean
-    return [v - mean - (1 if lane < rest else 0) for lane, v in enumerate(values)]
+    return [v - mean - (1 if (lane - start) % LANES < rest else 0) for lane, v in enumerate(values)]
 
 
-def commit_vector(active: list[int], steps: list[int], limits, exact: bool) -> list[int]:
+def commit_vector(active: list[int], steps: list[int], limits, exact: bool,
+                  start: int) -> list[int]:
     """Add, clamp, make the vector sum exactly zero, clamp again."""
     lo, hi = limits
     if not exact:
@@ -254,7 +255,7 @@ def commit_vector(active: list[int], steps: list[int], limits, exact: bool) -> l
         mean = sum(steps) >> 4
         return [min(max(a + s - mean, lo), hi) for a, s in zip(active, steps)]
     moved = [min(max(a + s, lo), hi) for a, s in zip(active, steps)]
-    return [min(max(v, lo), hi) for v in zero_sum(moved)]
+    return [min(max(v, lo), hi) for v in zero_sum(moved, start)]
 
 
 @dataclass
@@ -398,7 +399,7 @@ class Calibrator:
                     s -= vectors[loop][lane] >> step_cfg.leak_shift
                 raw.append(s)
             exact = cfg.offset_zero_sum or loop != 0
-            new = commit_vector(vectors[loop], raw, RANGES[loop], exact)
+            new = commit_vector(vectors[loop], raw, RANGES[loop], exact, self.update_count % LANES)
             largest = max(abs(v) for v in raw)
             steps_taken[loop] = largest
             lo, hi = RANGES[loop]
