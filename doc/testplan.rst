@@ -239,7 +239,9 @@ their reset configuration in these tests.
        updates each from a set of ±512 pairs: 3·fs/16 (offset 5, gain and
        skew 6), 5·fs/32 (gain and skew 6), 0.49 fs (skew 7), 0.01 fs (skew
        8), a 20 LSB tone (gain and skew 3) and a tone 101 kHz above fs/16
-       (offset 5 from the concentration test). The expected reasons come
+       (offset 5 from the concentration test), and lane 5 sampled 0.15
+       periods late at 0.40 fs (gain and skew 6 from the pair products alone).
+       The expected reasons come
        from the update tests of the algorithm, not from the model, and every
        frozen loop's coefficients read back as loaded
 

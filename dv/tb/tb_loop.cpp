@@ -54,7 +54,8 @@ void ToneSource::next() {
   in.agc_step = false;
   for (int k = 0; k < tic::kLanes; ++k) {
     const double m = static_cast<double>(sample_++);
-    const double x = amplitude * (1.0 + lane_gain[k]) * std::sin(kTwoPi * frequency * m + phase_) +
+    const double x = amplitude * (1.0 + lane_gain[k]) *
+                         std::sin(kTwoPi * frequency * (m + lane_delay[k]) + phase_) +
                      lane_offset[k] + static_cast<double>(env_.uniform_signed(-3, 3));
     in.adc[k] =
         static_cast<int32_t>(std::clamp(std::lround(x), long{kSampleMin}, long{kSampleMax}));

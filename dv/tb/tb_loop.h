@@ -36,6 +36,7 @@ class ToneSource {
   double frequency = 0.13 + 1.4e-5;
   std::array<double, tic::kLanes> lane_offset{};
   std::array<double, tic::kLanes> lane_gain{};
+  std::array<double, tic::kLanes> lane_delay{};  // in sample periods
   bool rx_open = true;
 
   // A test that drives the ports itself turns the tone off

@@ -304,11 +304,16 @@ struct FreezeCase {
   double frequency;
   double amplitude;
   std::array<uint32_t, tic::kLoops> reason;
+  int late_lane = 0;
+  double late_by = 0.0;  // in sample periods
 };
 
 // Reasons: 3 low power, 5 offset tone, 6 spread, 7 near fs/2, 8 near DC.
 // 3·fs/16 is also a multiple of fs/32. 101 kHz above fs/16 is 1.7535e-5 fs,
 // inside the concentration detector's reach and far from the spread test's.
+// Lane 5 sampled 0.15 periods late at 0.40 fs moves its two pair products by
+// about 0.22 of the mean power, over the spread limit of 1/8, and leaves the
+// lane powers alone.
 constexpr double kToneLevel = 0.89 * 2047.0;
 const FreezeCase kFreezeCases[] = {
     {"k_fs16", 3.0 / 16.0, kToneLevel, {{5, 6, 6}}},
@@ -317,6 +322,7 @@ const FreezeCase kFreezeCases[] = {
     {"near_dc", 0.01, kToneLevel, {{0, 0, 8}}},
     {"low_power", 0.13 + 1.4e-5, 20.0, {{0, 3, 3}}},
     {"near_fs16", 1.0 / 16.0 + 101e3 / 5.76e9, kToneLevel, {{5, 0, 0}}},
+    {"pair_spread", 0.40, kToneLevel, {{0, 6, 6}}, 5, 0.15},
 };
 
 }  // namespace
@@ -335,6 +341,7 @@ void test_loop_freeze(Bench& bench) {
   LoopRun run(bench);
   run.source.frequency = chosen->frequency;
   run.source.amplitude = chosen->amplitude;
+  run.source.lane_delay[chosen->late_lane] = chosen->late_by;
   const tic::CoefSet loaded = paired_set(env, {{512, 512, 512}});
   run.start(loaded);
   const uint64_t count = env.options.number("updates", 3);
