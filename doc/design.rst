@@ -326,7 +326,7 @@ adders, which synthesis will add.
      - 1,643
 
 ``make synth`` of the whole block maps it onto ASAP7 and counts cells by
-unit. The correction path comes out as below, which is about 2,500 cells per
+unit. The correction path comes out as below, which is about 2,600 cells per
 lane with the Booth selection and the carry-propagate adders included.
 
 .. list-table::
@@ -336,25 +336,28 @@ lane with the Booth selection and the carry-propagate adders included.
      - Cells per instance
      - Cells, 16 lanes
    * - ``tic_lane``
-     - 687
-     - 10,992
+     - 775
+     - 12,400
    * - ``tic_skew_diff``
      - 966
      - 15,456
    * - ``tic_skew_mac``
-     - 745 on average
-     - 11,913
+     - 747 on average
+     - 11,946
    * - ``tic_input``
      -
      - 578
    * - ``tic_datapath``, with the u delay line
      -
-     - 39,798
+     - 41,239
 
-With the coefficient bank (4,090 cells) the correction path is about 13,900
-cells over its share of the 30,000-cell budget. The whole block comes to
-71,411 cells, and the worst setup slack at the slow corner is 356.6 ps, on
-the lane RAM's write data in the statistics engine. The correction path's
+With the coefficient bank (4,090 cells) the correction path is about 15,300
+cells over its share of the 30,000-cell budget. An earlier run of the same
+correction-path RTL gave 10,992 cells for the lanes and 39,798 for the path,
+so the mapper's result moves by a few percent with the rest of the design.
+The whole block comes to 69,682 cells, and the worst setup slack at the slow
+corner is 249.0 ps, from the loop program's state through the operand
+selects and the adder to the test flag. The correction path's
 stages have over 1,400 ps left.
 
 A version that summed every unit's rows in a hand-planned carry-save tree of
@@ -691,42 +694,38 @@ Area. Registers that load seldom sit behind ``tic_clock_gate``: the
 configuration of the update, ACC, Y, TMP, SP, SR, SM, mP, mR and the inputs
 of the step pipeline. The lane sum of the current lane is picked from the
 sixteen lane sums one-hot, ANDed and ORed, and the clip test compares CL with
-a one-hot limit in a carry chain. ASAP7 synthesis gives these cells, counted
-with the flow of ``make synth``:
+a one-hot limit in a carry chain. ``make synth`` of the whole block gives
+these cells:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 60 20
 
    * - Module
-     - Before
-     - Now
+     - Cells
    * - ``tic_loop`` (own logic, clock gates and chains)
-     - 3,998
-     - 1,824
+     - 1,828
    * - ``tic_loop_program``
-     - (in ``tic_loop``)
-     - 701
-   * - ``tic_loop_calc`` (with ``tic_loop_add``)
-     - 7,748
-     - 5,036
+     - 694
+   * - ``tic_loop_calc`` (with ``tic_loop_add``, 862)
+     - 4,973
    * - ``tic_loop_step``
-     - 2,345
-     - 1,492
+     - 1,493
    * - ``tic_loop_status``
-     - 1,307
-     - 1,246
+     - 1,315
    * - Loop engine without ``tic_monitor``
-     - 15,398
-     - 10,299
+     - 10,303
+   * - ``tic_monitor``
+     - 1,403
 
-These are the figures of the loop engine synthesized on its own.
-``tic_loop_status`` is unchanged, so its figure only moves with the mapper.
-The calibration side must stay under 10,000 cells, and the loop engine's
-share of that is 5,000 cells, which it does not meet yet. Most of what
-remains is the 78-bit datapath itself: the operand selects in front of the
-adder, the limb placement of products, Y with its adder and the buffers that
-the mapper adds for selects that fan out over 78 bits.
+The first version of the engine, with one 78-bit prefix adder and a barrel
+shifter, came to 14,947 cells in the same flow. The calibration side must
+stay under 10,000 cells and does not, with the loop engine its largest item.
+Most of what remains in the engine is the 78-bit datapath itself: the operand
+selects in front of the adder, the limb placement of products, Y with its
+adder and the buffers that the mapper adds for selects that fan out over 78
+bits. A datapath that works 13 bits per cycle over more cycles is the next
+step.
 
 .. list-table::
    :header-rows: 1
