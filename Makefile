@@ -120,8 +120,8 @@ SWEEP_DIR := $(BUILD)/sweep
 TEST_TIMEOUT ?= 900
 
 # Convergence runs of the sweep. make test runs two of them beside the
-# testlist: t0.13, the one tone at which the study meets both targets, and
-# clip, whose bursts freeze every loop and which is judged against t0.13.
+# testlist: t0.13, whose spurs are checked against theory, and clip, whose
+# bursts freeze every loop and which is judged against t0.13.
 SWEEP = python3 dv/pymodel/sweep.py --sim $(TB_BIN) --known $(KNOWN_ISSUES)
 SWEEP_TEST_CASES := t0.13 clip
 SWEEP_TIMEOUT ?= 1800

@@ -354,8 +354,10 @@ clip code gated out of both. Every case makes two checks:
   offset spurs. A case that misses them fails unless the known-issues list
   names it (``sweep <case> # reason``), and then reads XFAIL.
 
-``make test`` runs ``t0.13``, the one tone at which the study meets both
-targets, and ``clip``, which freezes every loop and is judged against it.
+``make test`` runs ``t0.13`` and ``clip``, which freezes every loop and is
+judged against ``t0.13``. The study met both targets at 0.13 fs, but on the
+RTL that tone misses the image target like most others, so ``t0.13`` reads
+XFAIL there and its theory check is what it adds to ``make test``.
 
 .. list-table::
    :header-rows: 1
