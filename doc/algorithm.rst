@@ -437,16 +437,17 @@ offset loop at SHIFT 6, and a loop with little noise on its statistics stalls
 on a lane pattern inside that band. The offset loop is the one at risk,
 because for tones its lane means carry almost no noise.
 
-The vector is then made to sum to exactly zero:
+The vector is then made to sum to zero by up to three passes of one rule:
 
 .. code-block:: text
 
-   r    = UPDATE_COUNT mod 16                        before this update
-   T    = v[0] + ... + v[15]
-   m    = T >>> 4
-   rest = T - 16 * m                                 0..15
-   v[l] = v[l] - m - (((l - r) mod 16) < rest ? 1 : 0)
-   c'[l] = sat(v[l], lo, hi)
+   r = UPDATE_COUNT mod 16                           before this update
+   repeat 3 times:
+     T    = v[0] + ... + v[15]
+     m    = T >>> 4
+     rest = T - 16 * m                               0..15
+     v[l] = sat(v[l] - m - (((l - r) mod 16) < rest ? 1 : 0), lo, hi)
+   c'[l] = v[l]
 
 The same rule serves all three loops. Subtracting the floor mean alone would
 leave a remainder of 0 to 15 LSB per update in the vector sum. Applied to the
@@ -455,10 +456,19 @@ per lane and update, and the common offset reaches its clamp within seconds
 (see *Corner cases*). The remainder goes to ``rest`` lanes starting at lane
 r, which moves on by one every update. With a fixed start the same low lanes
 would take it in nearly every update and keep a standing pattern on lanes 0
-and 15. The sum is exactly zero after every update unless a lane sits at its
-clamp after the redistribution, and the next update then starts from the
-clamped vector. A set that the host loaded with a non-zero lane mean loses
-that mean in the first update in which the loop learns.
+and 15.
+
+A lane that the subtraction pushes past lo or hi keeps only part of its
+share, so a pass leaves the sum non-zero whenever a lane clamps, and the next
+pass spreads that remainder over all sixteen lanes again. A pass that finds
+T = 0 changes nothing, which is why the engine stops early. As an example,
+take three gain lanes at 2047 that step up by 1050 and thirteen lanes at -472
+that step down by 242 or 243. The clamped vector sums to -3148, and the
+three passes leave -591, -111 and -21, so the lane mean ends at -1.3 LSB
+where one pass alone would leave -37 LSB. The sum is exactly zero after every
+update unless lanes still sit at their limits after the third pass. A set
+that the host loaded with a non-zero lane mean loses that mean in the first
+update in which the loop learns.
 
 The largest step of the update is ``max |st[l]|`` over the sixteen lanes,
 after leakage and before the zero-sum correction. It feeds the monitors and

@@ -598,8 +598,11 @@ configuration). The CRC walk of a SNAPSHOT has priority on that port and
 stalls the engine for up to 48 cycles, so the margin covers three walks in
 one update at the default settings. The largest shift settings of FREEZE_CFG
 lengthen the tests by up to about 20 cycles, which leaves room for two walks.
-The commit is only ever late when the host keeps the port busier than that,
-and the bound checker reports it.
+A second or third zero-sum pass runs only after a lane clamped and takes
+about 18 cycles, so an update in which all three loops need all three passes
+comes to about 925 cycles and leaves room for one walk. The commit is only
+ever late when the host keeps the port busier than that, and the bound
+checker reports it.
 
 Datapath. ``tic_loop_calc`` has one 78-bit accumulator with a single adder
 in front of it. Each cycle it loads, adds or subtracts one operand (scaled by
@@ -685,8 +688,11 @@ again 16. Every add and compare of the pipeline is a ripple chain, and no
 stage holds more than two in series.
 
 The shadow bank serves as the store for v[l], so the zero-sum pass reads each
-shadow value back, subtracts ``m + ((l - r) mod 16 < rest)`` in one ripple add, clamps and
-writes it again. A frozen loop's pass copies the active value instead. Host
+shadow value back, subtracts ``m + ((l - r) mod 16 < rest)`` in one ripple
+add, clamps and writes it again. The first pass takes T from the step
+pipeline. While it writes, the sum of the written values builds up, and if it
+is not zero another pass runs on it, at most three in all. CLAMPED comes from
+the last pass. A frozen loop's pass copies the active value instead. Host
 writes to the shadow are refused in TRACK, so the loop has the write port to
 itself.
 

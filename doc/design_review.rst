@@ -363,11 +363,15 @@ snapshot lock with the loop commit.
        reviewer's model pull-in from range-edge mismatch passes 16 LSB in
        about a quarter of the runs.
      - high
-     - Not fixed. Repeating the (T, m, rest, clamp) pass brings the case to
-       under 1 LSB; the program needs the cycles for it. Listed in the known
-       issues. The bound checker's lane-mean assertion is limited to updates
-       without a clamped lane for this reason.
-     - Review calculation; no test yet
+     - The rule now runs up to three passes, each on the sum the pass
+       before left, which brings the case to -21 (-1.3 LSB). A pass that
+       finds a zero sum ends the rule, so the extra passes cost cycles only
+       after a clamp. The bound checker's lane-mean assertion still covers
+       only updates without a clamped lane, because lanes can stay at their
+       limits after the third pass.
+     - Model self-test with this case; ``loop_*`` and ``monitor_diverge``
+       (clamped updates bit-exact against the model); cover points
+       ``zero_sum_second_pass`` and ``zero_sum_third_pass``
    * - L3
      - The remainder of the zero-sum step always goes to the lowest lanes, so
        lane 0 is pushed down and lane 15 up in nearly every update. The

@@ -129,6 +129,11 @@ module tic_loop
   logic [CoefWidth-1:0] fill_value;
   logic signed [CorrectedWidth-1:0] corrected;
   logic fill_below_rest;
+  logic fill_again;
+  logic [1:0] fill_pass;
+  logic signed [VectorSumWidth-1:0] pass_total;
+  logic signed [VectorSumWidth-1:0] repeat_total;
+  logic signed [VectorSumWidth-1:0] fill_total;
   logic correct_carry;
   logic [CoefWidth-1:0] fill_write;
   logic signed [CoefWidth-1:0] range_low;
@@ -248,6 +253,7 @@ module tic_loop
       .mac_pending(mac_pending),
       .step_busy(step_busy),
       .fill_valid(fill_valid),
+      .fill_again(fill_again),
       .rd_grant(seq.rd_grant),
       .commit_take(seq.commit_take),
       .window_done(window_cycle == 2'(CommitWindowCycles - 1)),
@@ -443,16 +449,39 @@ module tic_loop
     fill_value <= seq.rd_data;
   end
 
+  // Up to three passes. The first takes T from the step pipeline, and each
+  // later one the sum of the values the pass before wrote.
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || fill_end) pass_total <= '0;
+    else if (fill_valid && learn[loop_sel]) begin
+      pass_total <= pass_total + VectorSumWidth'(signed'(fill_write));
+    end
+  end
+
+  assign fill_again = learn[loop_sel] && fill_pass != 2'(ZeroSumPasses - 1) && pass_total != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      fill_pass <= '0;
+      repeat_total <= '0;
+    end else if (fill_end) begin
+      fill_pass <= fill_again ? fill_pass + 1'b1 : '0;
+      repeat_total <= pass_total;
+    end
+  end
+
+  assign fill_total = fill_pass == '0 ? total : repeat_total;
+
   // v[l] - m - ((l - r) mod 16 < rest), with m = T >>> 4, rest = T mod 16
   // and r the update count mod 16
-  assign fill_below_rest = LaneIdxWidth'(fill_lane - update_count[LaneIdxWidth-1:0]) <
-      total[MeanShift-1:0];
+  assign fill_below_rest = fill_lane - update_count[LaneIdxWidth-1:0] <
+      fill_total[MeanShift-1:0];
 
   tic_ripple_add #(
       .Width(CorrectedWidth)
   ) u_correct (
       .a(CorrectedWidth'(signed'(fill_value))),
-      .b(~CorrectedWidth'(signed'(total[VectorSumWidth-1:MeanShift]))),
+      .b(~CorrectedWidth'(signed'(fill_total[VectorSumWidth-1:MeanShift]))),
       .carry_in(!fill_below_rest),
       .sum(corrected),
       .carry_out(correct_carry)
@@ -473,11 +502,13 @@ module tic_loop
       clamped <= '0;
       largest <= '0;
     end else begin
-      if (fill_valid && learn[loop_sel] &&
+      if (fill_end && fill_again) begin
+        clamped[loop_sel] <= 1'b0;
+      end else if (fill_valid && learn[loop_sel] &&
           (fill_write == range_low || fill_write == range_high)) begin
         clamped[loop_sel] <= 1'b1;
       end
-      if (fill_end) largest[loop_sel] <= step_largest;
+      if (fill_end && fill_pass == '0) largest[loop_sel] <= step_largest;
     end
   end
 

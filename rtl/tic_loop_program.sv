@@ -36,6 +36,7 @@ module tic_loop_program
     input logic mac_pending,
     input logic step_busy,
     input logic fill_valid,
+    input logic fill_again,
 
     // Bank and commit
     input logic rd_grant,
@@ -604,13 +605,15 @@ module tic_loop_program
         if (!step_busy) state_next = LoopFill;
       end
 
-      // Zero-sum pass over the shadow, or the copy of a frozen loop
+      // Zero-sum pass over the shadow, or the copy of a frozen loop. A pass
+      // that leaves a clamped lane's remainder is followed by another.
       LoopFill: begin
         if (!lane[LaneIdxWidth] && rd_grant) lane_next = lane + 1'b1;
         if (fill_end) begin
           lane_next = '0;
           stage_program = '0;
-          case (loop_sel)
+          if (fill_again) state_next = LoopFill;
+          else case (loop_sel)
             LoopOffset: state_next = gain_learns ? LoopGainSteps : LoopFill;
             LoopGain: state_next = skew_learns ? LoopSkewPrepare : LoopFill;
             default: state_next = LoopCommit;
@@ -677,7 +680,7 @@ module tic_loop_program
       stage <= stage_next;
       lane  <= lane_next;
       if (state == LoopIdle) loop_sel <= LoopOffset;
-      else if (fill_end) loop_sel <= loop_e'(loop_sel + 1'b1);
+      else if (fill_end && !fill_again) loop_sel <= loop_e'(loop_sel + 1'b1);
     end
   end
 

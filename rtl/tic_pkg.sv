@@ -141,6 +141,7 @@ package tic_pkg;
   localparam int unsigned LoopErrorWidth = 24;  // n' = sat(n, -2^23, 2^23 - 1)
   localparam int unsigned StepWidth = 18;  // step after leakage
   localparam int unsigned VectorSumWidth = OffsetWidth + LaneIdxWidth + 1;  // T
+  localparam int unsigned ZeroSumPasses = 3;
   localparam int unsigned DitherWidth = 16;
   localparam logic [DitherWidth-1:0] DitherSeed = 16'hACE1;
   localparam int unsigned GearWidth = 5;

@@ -135,6 +135,7 @@ bind tic_top tic_cover_checker u_cover_checker (
     .window_ok(word.window_ok),
     .update_done(update_done_event),
     .conc_hit(u_loop.conc_hit),
+    .fill_pass(u_loop.fill_pass),
     .health(loop_health),
     .converged_event(converged_event),
     .diverged_event(diverged_event),

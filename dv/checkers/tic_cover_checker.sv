@@ -20,6 +20,7 @@ module tic_cover_checker
     // Loop engine
     input logic update_done,
     input logic conc_hit,
+    input logic [1:0] fill_pass,
     input health_t [NumLoops-1:0] health,
     input logic [NumLoops-1:0] converged_event,
     input logic [NumLoops-1:0] diverged_event,
@@ -105,6 +106,12 @@ module tic_cover_checker
   vector_clamped :
   cover property (update_done ##1 (health[LoopOffset].clamped || health[LoopGain].clamped ||
                                    health[LoopSkew].clamped));
+
+  zero_sum_second_pass :
+  cover property (fill_pass == 2'd1);
+
+  zero_sum_third_pass :
+  cover property (fill_pass == 2'd2);
 
   // Monitors
   converged_rose :

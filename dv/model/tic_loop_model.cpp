@@ -225,16 +225,19 @@ Gear restored_gear(const LoopConfig::Step& step) {
 
 LaneValues zero_sum(const std::array<int64_t, kLanes>& values, int32_t lo, int32_t hi,
                     uint32_t start) {
-  int64_t total = 0;
-  for (const int64_t value : values) total += value;
-  const int64_t mean = shift_right(total, 4);
-  const int64_t rest = total - 16 * mean;
-  LaneValues out{};
-  for (int lane = 0; lane < kLanes; ++lane) {
-    const int64_t order = (lane - static_cast<int64_t>(start % kLanes) + kLanes) % kLanes;
-    const int64_t value = values[lane] - mean - (order < rest ? 1 : 0);
-    out[lane] = static_cast<int32_t>(std::clamp<int64_t>(value, lo, hi));
+  std::array<int64_t, kLanes> vector = values;
+  for (int pass = 0; pass < kZeroSumPasses; ++pass) {
+    int64_t total = 0;
+    for (const int64_t value : vector) total += value;
+    const int64_t mean = shift_right(total, 4);
+    const int64_t rest = total - 16 * mean;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const int64_t order = (lane - static_cast<int64_t>(start % kLanes) + kLanes) % kLanes;
+      vector[lane] = std::clamp<int64_t>(vector[lane] - mean - (order < rest ? 1 : 0), lo, hi);
+    }
   }
+  LaneValues out{};
+  for (int lane = 0; lane < kLanes; ++lane) out[lane] = static_cast<int32_t>(vector[lane]);
   return out;
 }
 

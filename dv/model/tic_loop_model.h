@@ -136,8 +136,10 @@ uint32_t loop_shift(const LoopConfig::Step& step, const Gear& gear);
 void advance_gear(Gear& gear, const LoopConfig::Step& step);
 Gear restored_gear(const LoopConfig::Step& step);
 
-// The zero-sum rule on a vector of new values, clamped to lo..hi at the end,
-// with the remainder going to the lanes from `start` on
+// The zero-sum rule on a vector of new values: three passes, each clamped to
+// lo..hi, with the remainder going to the lanes from `start` on. A pass that
+// finds a sum of zero changes nothing.
+constexpr int kZeroSumPasses = 3;
 LaneValues zero_sum(const std::array<int64_t, kLanes>& values, int32_t lo, int32_t hi,
                     uint32_t start);
 

@@ -1016,12 +1016,26 @@ void test_zero_sum() {
   check_equal(out[13], 6, "rotated remainder, lane 13 left out");
   check_equal(out[0], -7, "rotated remainder, lane 0 left out");
 
-  // A lane pushed past its range is clamped and the sum is left at 3584
+  // A lane pushed past its range keeps only part of its share. The three
+  // passes leave 3584, 224 and then 14 in the sum.
   v.fill(4095);
   v[0] = -4096;
   out = tic::zero_sum(v, -4096, 4095, 0);
-  check_equal(out[0], -4096, "lane clamped after the redistribution");
-  check_equal(out[1], 512, "other lanes after the redistribution");
+  check_equal(out[0], -4096, "lane clamped after every pass");
+  check_equal(out[1], 274, "other lanes after three passes");
+  total = 0;
+  for (const int32_t value : out) total += value;
+  check_equal(total, 14, "sum after three passes with one clamped lane");
+
+  // Three gain lanes held at 2047 against thirteen stepped down: -3148 in
+  // the clamped vector, then -591, -111 and -21 after the passes
+  for (int lane = 0; lane < 13; ++lane) v[lane] = lane % 2 == 0 ? -715 : -714;
+  for (int lane = 13; lane < kLanes; ++lane) v[lane] = 2047;
+  out = tic::zero_sum(v, -2048, 2047, 0);
+  total = 0;
+  for (const int32_t value : out) total += value;
+  check_equal(total, -21, "sum after three passes with three clamped lanes");
+  check_equal(out[13], 2047, "clamped lane after three passes");
 }
 
 void test_loop_step() {

@@ -246,16 +246,21 @@ def zero_sum(values: list[int], start: int) -> list[int]:
     return [v - mean - (1 if (lane - start) % LANES < rest else 0) for lane, v in enumerate(values)]
 
 
+ZERO_SUM_PASSES = 3
+
+
 def commit_vector(active: list[int], steps: list[int], limits, exact: bool,
                   start: int) -> list[int]:
-    """Add, clamp, make the vector sum exactly zero, clamp again."""
+    """Add, clamp, then up to three passes that make the vector sum zero and clamp again."""
     lo, hi = limits
     if not exact:
         # Zero-sum step by mean subtraction alone: the remainder accumulates
         mean = sum(steps) >> 4
         return [min(max(a + s - mean, lo), hi) for a, s in zip(active, steps)]
-    moved = [min(max(a + s, lo), hi) for a, s in zip(active, steps)]
-    return [min(max(v, lo), hi) for v in zero_sum(moved, start)]
+    vector = [min(max(a + s, lo), hi) for a, s in zip(active, steps)]
+    for _ in range(ZERO_SUM_PASSES):
+        vector = [min(max(v, lo), hi) for v in zero_sum(vector, start)]
+    return vector
 
 
 @dataclass

@@ -168,7 +168,6 @@ the residual mismatch.
 | The area savings of the calibration side depend on the flow keeping every module. | The kept full-adder and majority modules are mapped one by one; with a module keep size set, the flow's final mapping would rebuild the chains as fast adders. |
 | `make synth TOP=<unit>` works only for `tic_top` and for units with flat ports. | slang refuses a top module with interface ports. Unit counts come from the `tic_top` run. |
 | `$isunknown` checks in the bound checkers cannot fire in Verilator. | Verilator models two states. Unknown values are covered by the random initial state of every test instead. |
-| The zero-sum step can leave the lane mean of gain or skew beyond the requirements' 16 LSB when lanes clamp during pull-in (review case L2 in the design review, about a quarter of the reviewer's model runs). | One pass of the rule lets clamped lanes lose their share. Repeated passes fix it but need bank cycles the update program does not have to spare; not yet done. |
 | The skew loop learns at 0.02 to 0.05 fs, where its estimator has little sensitivity, and a later tone elsewhere sees the damage for hundreds of updates (review case L1). | A skew step scaled with sensitivity, or a skew freeze below about 0.03 fs, is still to be studied. |
 | The offset test compares absolute offsets, so a host-loaded set with a common offset above 40 LSB keeps the offset loop frozen (review case L4). | The test should use offsets relative to the lane mean; not yet done. |
 | A SOFT_RESET whose access phase is in cycle a - 1 of a loop commit acts at the end of cycle a, and the order of the update's events and the clearing at that edge is not specified (review case L8). | No test places a soft reset there. |
