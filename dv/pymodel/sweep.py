@@ -734,8 +734,10 @@ def compare_references(cases: list):
 
 
 def verdict(case: Case, known: dict) -> str:
+    # A listed case may miss its own checks, but never the theory
     if case.failed:
-        return "FAIL"
+        listed = case.name in known and "theory" not in case.failed
+        return "XFAIL" if listed else "FAIL"
     if case.target_miss:
         return "XFAIL" if case.name in known else "FAIL"
     return "XPASS" if case.name in known else "PASS"

@@ -119,12 +119,12 @@ Every figure below was measured in this tree with the make target named.
 | Statistics of every accumulation bit-exact, W = 12 to 16, with receive gaps, AGC steps, valid drops, clipping bursts and resets | 0 mismatches | | `make test` (`stats_*`, `tic_stats` unit lines) |
 | Every committed coefficient and health field bit-exact over TRACK updates | 0 mismatches | | `make test` (`loop_*`) |
 | Monitors, starvation counter, interrupt and health fields against the model, including a power cycle through SNAPSHOT and RESTORE | 0 mismatches | | `make test` (`monitor_*`, `starve`, `irq_same_cycle`, `power_cycle`) |
-| Convergence on the RTL from range-edge mismatch, image spurs after 40 updates by FFT, -1 dBFS tones 0.02 to 0.40 fs (mismatch seed 7) | -73.8 (0.05 fs) to -55.6 dBFS (0.13 fs); only 0.05 fs meets the target | -72 dBFS | `make sweep` (nine tones listed) |
-| Same runs, offset spurs, tones | -101.1 to -93.0 dBFS | -85 dBFS | `make sweep` |
-| Same runs, -6 dBFS noise, image and offset | -54.5 and -88.2 dBFS | -72 and -85 dBFS | `make sweep` (listed) |
+| Convergence on the RTL from range-edge mismatch, image spurs after 40 updates by FFT, -1 dBFS tones 0.02 to 0.40 fs (mismatch seed 7) | -69.2 (0.10 fs) to -55.6 dBFS (0.13 fs), no tone meets the target | -72 dBFS | `make sweep` (all ten listed) |
+| Same runs, offset spurs, tones | -106.0 to -96.9 dBFS | -85 dBFS | `make sweep` |
+| Same runs, -6 dBFS noise, image and offset | -55.6 and -87.8 dBFS | -72 and -85 dBFS | `make sweep` (listed) |
 | Measured spurs against first-order theory from the residual mismatch | 18 of 18 cases agree | 10 % + -106 dBFS | `make sweep` |
 | Corner cases on the RTL: tone on 3·fs/16, at 0.49 fs, 0.5 ps skew step, receive gaps with AGC steps, clipping bursts, power cycle | freezes, exact holds and restore as specified | | `make sweep`; `make test` runs t0.13 and clip |
-| Tone 101 kHz above fs/16 | offset loop frozen, gain residual -31.8 dB, skew residual -6.0 dB | 20 dB (the case's own check) | `make sweep` (listed) |
+| Tone 101 kHz above fs/16 | offset loop frozen, gain residual -31.9 dB, skew residual -6.0 dB | 20 dB (the case's own check) | `make sweep` (listed) |
 | Line and branch coverage of the RTL over both test lists | 99.5 % and 98.2 %, every cover point hit | 90 % | `make coverage` |
 | Image spurs with ideal coefficients, -1 dBFS tones 0.02 to 0.40 fs | -104.0 to -87.2 dBFS | path share -82, target -72 dBFS | `make test` (oracle) |
 | Offset spurs with ideal coefficients, tones | -107.3 to -105.6 dBFS | path share -95, target -85 dBFS | `make test` (oracle) |
@@ -138,6 +138,39 @@ Every figure below was measured in this tree with the make target named.
 | Calibration study, image spurs after 40 updates (mean of 31 to 40), tones | -74.0 to -55.6 dBFS | -72 dBFS | `make study` |
 | Calibration study, offset spurs after 40 updates, tones | -95.4 to -102.0 dBFS | -85 dBFS | `make study` |
 | Calibration study, -6 dBFS noise, image and offset | -59.4 and -72.1 dBFS | -72 and -85 dBFS | `make study` |
+
+### Convergence sweep
+
+`make sweep` runs every case below on the RTL, 40 updates at W = 12 from the
+range-edge mismatch of seed 7, and measures the output after the last commit
+by FFT. Every case's spurs agree with first-order theory from the committed
+coefficients. The cases that miss a target are listed in
+`dv/tests/known_issues.txt`.
+
+| Case | Image dBFS | Offset dBFS | Verdict |
+|---|---|---|---|
+| Tone 0.02 fs | -62.8 | -103.9 | misses -72 (listed) |
+| Tone 0.05 fs | -66.4 | -103.9 | misses -72 (listed) |
+| Tone 0.10 fs | -69.2 | -98.1 | misses -72 (listed) |
+| Tone 0.13 fs | -55.6 | -100.6 | misses -72 (listed) |
+| Tone 0.25 fs - 0.6 % | -57.6 | -98.0 | misses -72 (listed) |
+| Tone 0.25 fs + 0.6 % | -57.5 | -96.9 | misses -72 (listed) |
+| Tone near 3·fs/32 | -67.0 | -106.0 | misses -72 (listed) |
+| Tone near 5·fs/32 | -66.8 | -103.6 | misses -72 (listed) |
+| Tone 0.31 fs | -67.9 | -100.8 | misses -72 (listed) |
+| Tone 0.40 fs | -57.6 | -105.7 | misses -72 (listed) |
+| Noise 0.05 to 0.40 fs, -6 dBFS | -55.6 | -87.8 | misses -72 (listed) |
+| Tone exactly on 3·fs/16 | -37.6 | -37.6 | pass: offset, gain and skew frozen in every update, offsets bit-exact |
+| Tone 101 kHz above fs/16 | -67.3 | -42.0 | offset frozen; skew residual only -6.0 dB against the case's 20 dB (listed) |
+| Tone 0.49 fs | -46.6 | -99.1 | pass: skew frozen, skews bit-exact, offsets and gains converge |
+| 0.5 ps skew step on lane 5 after update 20, 0.10 fs | -71.0 | -97.5 | pass: within 20 dB of the case without the step |
+| Receive gaps, AGC steps and valid drops, 0.13 fs | -55.4 | -92.4 | pass: every loop learns in every update |
+| Clipping bursts, 0.13 fs | -54.0 | -83.6 | pass: the updates that must freeze do, the others learn |
+| Power cycle after 0.13 fs | -55.6 | -100.6 | pass: the same output words after SNAPSHOT, `rst_n` and RESTORE, final gears after |
+
+The tone and noise figures are single draws: the residual after 40 updates
+depends on the window phases, and an earlier run of the 0.05 fs case on the
+same RTL met the target at -73.8 dBFS.
 
 The oracle loads coefficients computed from the known mismatch, so it
 measures the precision of the correction path alone, against the path's own
@@ -154,7 +187,7 @@ the residual mismatch.
 
 | Issue | Reason |
 |---|---|
-| The RTL convergence sweep misses the image target in ten of eleven cases and the offset target for noise after 40 updates (figures above). | `make sweep`, listed per case in `dv/tests/known_issues.txt`. The measured spurs agree with first-order theory from the committed coefficients in every case, so the miss is the estimators' window-phase term below, not the hardware. |
+| The RTL convergence sweep misses the image target in all eleven cases after 40 updates, and the offset target for noise (figures in the sweep table). | `make sweep`, listed per case in `dv/tests/known_issues.txt`. The measured spurs agree with first-order theory from the committed coefficients in every case, so the miss is the estimators' window-phase term below, not the hardware. |
 | The image target is not met by the algorithm: -1 dBFS tones reach -74.0 to -55.6 dBFS after 40 updates (mean of updates 31 to 40) and -6 dBFS noise -59.4 dBFS, against -72 dBFS. | `make study`. Every sample of a window sees the same tone phase, so the lane powers and pair products of an update carry a term shaped like a gain or skew pattern. Estimators that cancel it are blind to two gain and skew combinations, and those that learn them must average it out; ideal averaging over 40 x 2^12 windows leaves -57.5 to -67.7 dBFS for tones and -61.8 dBFS for noise. Two attempts, the second with window-phase-cancelling estimators for gain and skew together (*Pecos-TIADC calibration algorithm*, Window-phase limit). |
 | The offset target is missed for -6 dBFS noise: -72.1 dBFS against -85 dBFS. | `make study`. The lane means learn the noise's own content at k·fs/16; no blind estimator separates the two within 40 updates. |
 | Tones exactly on an odd multiple of fs/32 freeze the gain and skew loops. | The spread test fires within about 2e-7 fs of a multiple of fs/32, where every lane sees one value per update and first-order estimators drive the gains to their limits. Such tones lie inside the target range. |
