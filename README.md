@@ -169,8 +169,8 @@ coefficients. The cases that miss a target are listed in
 | Power cycle after 0.13 fs | -55.6 | -100.6 | pass: the same output words after SNAPSHOT, `rst_n` and RESTORE, final gears after |
 
 The tone and noise figures are single draws: the residual after 40 updates
-depends on the window phases, and an earlier run of the 0.05 fs case on the
-same RTL met the target at -73.8 dBFS.
+depends on the window phases. A run of the 0.05 fs case made before the
+zero-sum remainder started rotating met the target at -73.8 dBFS.
 
 The oracle loads coefficients computed from the known mismatch, so it
 measures the precision of the correction path alone, against the path's own
