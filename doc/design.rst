@@ -342,21 +342,21 @@ lane with the Booth selection and the carry-propagate adders included.
      - 966
      - 15,456
    * - ``tic_skew_mac``
-     - 747 on average
-     - 11,946
+     - 745 on average
+     - 11,916
    * - ``tic_input``
      -
      - 578
    * - ``tic_datapath``, with the u delay line
      -
-     - 41,239
+     - 41,209
 
 With the coefficient bank (4,090 cells) the correction path is about 15,300
 cells over its share of the 30,000-cell budget. An earlier run of the same
 correction-path RTL gave 10,992 cells for the lanes and 39,798 for the path,
 so the mapper's result moves by a few percent with the rest of the design.
-The whole block comes to 69,682 cells, and the worst setup slack at the slow
-corner is 249.0 ps, from the loop program's state through the operand
+The whole block comes to 70,073 cells, and the worst setup slack at the slow
+corner is 238.7 ps, from the loop program's state through the operand
 selects and the adder to the test flag. The correction path's
 stages have over 1,400 ps left.
 
@@ -710,9 +710,9 @@ these cells:
    * - Module
      - Cells
    * - ``tic_loop`` (own logic, clock gates and chains)
-     - 1,828
+     - 2,175
    * - ``tic_loop_program``
-     - 694
+     - 718
    * - ``tic_loop_calc`` (with ``tic_loop_add``, 862)
      - 4,973
    * - ``tic_loop_step``
@@ -720,7 +720,7 @@ these cells:
    * - ``tic_loop_status``
      - 1,315
    * - Loop engine without ``tic_monitor``
-     - 10,303
+     - 10,674
    * - ``tic_monitor``
      - 1,403
 
