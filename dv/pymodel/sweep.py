@@ -244,6 +244,7 @@ class Case:
     offset_dbfs: float = float("nan")
     theory: str = "-"
     target_miss: bool = False
+    broken: bool = False
     reported: tuple | None = None
     floor_dbfs: float = AGREE_FLOOR_DBFS
     seconds: float = 0.0
@@ -707,8 +708,10 @@ def run_case(case: Case, sim: Path) -> Case:
         reasons = [sum(update.reasons[loop] == 0 for update in updates) for loop in range(3)]
         case.notes.append("learned " + "/".join(str(r) for r in reasons))
     except CaseError as error:
+        case.broken = True
         case.check(str(error), False)
     except Exception as error:  # a crash of the script is a failure of the case
+        case.broken = True
         case.check(f"{type(error).__name__}: {error}", False)
     case.seconds = time.monotonic() - started
     return case
@@ -721,6 +724,7 @@ def compare_references(cases: list):
             continue
         reference = by_key.get((case.spec.reference, case.seed))
         if reference is None or np.isnan(reference.image_dbfs):
+            case.broken = True
             case.check(f"reference {case.spec.reference} not measured", False)
             continue
         worse_image = case.image_dbfs - reference.image_dbfs
@@ -734,9 +738,10 @@ def compare_references(cases: list):
 
 
 def verdict(case: Case, known: dict) -> str:
-    # A listed case may miss its own checks, but never the theory
+    # A listed case may miss its own checks, but a harness failure, a crash
+    # or a theory disagreement always fails
     if case.failed:
-        listed = case.name in known and "theory" not in case.failed
+        listed = case.name in known and not case.broken and "theory" not in case.failed
         return "XFAIL" if listed else "FAIL"
     if case.target_miss:
         return "XFAIL" if case.name in known else "FAIL"
