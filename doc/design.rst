@@ -82,6 +82,9 @@ Units
    * - ``tic_carry_chain``, ``tic_majority``
      - Carry out of an add, one majority module per bit, used as a
        comparator and for the rounded-off columns of a correction stage
+   * - ``tic_csa_tree``
+     - Carry-save tree and last adder of a correction stage, shaped at
+       elaboration by ``tic_csa_tree_pkg`` from the masks of its input rows
    * - ``tic_csa``
      - One carry-save compressor over a window of whole words, with masks
        of the columns its rows can occupy
@@ -145,9 +148,14 @@ product as an extra row, so each stage has one carry-save tree and one
 carry-propagate adder. The sign corrections of all rows are folded into one
 constant row.
 
-The trees are written on whole words. Every level takes its rows three at a
-time into ``tic_csa``, which forms ``s = a ^ b ^ c`` and the majority, and
-the stage places the majority one column up as the carry row. Rows left over
+The three stages share one tree, ``tic_csa_tree``. A stage builds its rows
+and gives the tree the row count, the word width, the number of rounded-off
+columns and two masks, the columns of each row that can be non-zero and the
+constant ones of the sign row. Everything else is worked out from these by
+the constant functions of ``tic_csa_tree_pkg``. The trees are written on
+whole words. Every level takes its rows three at a time into ``tic_csa``,
+which forms ``s = a ^ b ^ c`` and the majority, and the tree places the
+majority one column up as the carry row. Rows left over
 pass to the next level, so 8 rows take four levels in the gain stage, 29 take
 eight in the differentiator and 7 take four in the skew product. The last two
 rows go to one ripple adder (``tic_ripple_add``), and the columns below the
@@ -157,11 +165,22 @@ rows are selected in ``tic_booth_row``, one module per row.
 The flow keeps every module and carries no constant across a module port,
 so a compressor over the whole word would keep a full adder in columns that
 are always zero, and a bit that only passes through a kept module comes out
-as a buffer. Each stage therefore works out at elaboration which columns of
+as a buffer. The tree therefore works out at elaboration which columns of
 each row can be non-zero and which are constant ones, level by level, and
 gives every compressor only the columns where two of its rows or more meet,
 with those masks as parameters. The single bits around that window pass by
-as wires. The masks are a superset of the live columns, so a wrong mask would
+as wires inside the tree. The tree is a kept module too, so it also tracks
+where every bit of every level comes from. A bit that passes the whole tree
+by reaches the adder straight from the input port, which is a port-to-port
+connection and costs no buffer, while a bit that would leave the tree unchanged
+would. A constant at the port of a compressor or of the adder is taken from
+an input bit that holds it (a zero column of the rows, or the sign row for a
+one), so the tree needs no tie cell of its own. The shared tree maps to the same
+cells as the three trees written out in each stage did, and the stages come
+to 398, 610 and 447 cells (``make synth TOP=tic_lane``, ``TOP=tic_skew_diff``
+and ``TOP=tic_skew_mac``). The skew product lost two cells in the Booth
+recoder and the saturation, which the mapper now lays out a little
+differently. The masks are a superset of the live columns, so a wrong mask would
 show up as a wrong sum in ``random_coef`` rather than as lost area. The same
 trees written inline, as plain XOR and majority logic in the stage, came to
 514 cells for one gain stage against 454 as kept modules, because the

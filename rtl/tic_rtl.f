@@ -1,4 +1,5 @@
 rtl/tic_pkg.sv
+rtl/tic_csa_tree_pkg.sv
 rtl/tic_apb_if.sv
 rtl/tic_host_if.sv
 rtl/tic_bank_if.sv
@@ -19,6 +20,7 @@ rtl/tic_clock_gate.sv
 rtl/tic_full_adder.sv
 rtl/tic_majority.sv
 rtl/tic_csa.sv
+rtl/tic_csa_tree.sv
 rtl/tic_booth_row.sv
 rtl/tic_carry_chain.sv
 rtl/tic_ripple_add.sv

@@ -11,6 +11,7 @@
 
 module tic_skew_diff
   import tic_pkg::*;
+  import tic_csa_tree_pkg::*;
 (
     input logic clk,
 
@@ -75,112 +76,15 @@ module tic_skew_diff
     return placed;
   endfunction
 
-  // Rows left after a number of compressor levels
-  function automatic int unsigned rows_after(int unsigned levels);
-    int unsigned count;
-    count = NumRows;
-    for (int level = 0; level < levels; level++) begin
-      count = count / 3 * 2 + count % 3;
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned tree_levels();
-    int unsigned levels;
-    levels = 0;
-    while (rows_after(levels) > 2) begin
-      levels++;
-    end
-    return levels;
-  endfunction
-
-  localparam int unsigned TreeLevels = tree_levels();
-
-  typedef logic [NumRows-1:0][DiffSumWidth-1:0] row_masks_t;
-
-  // Live columns and constant ones of the rows as placed
-  function automatic row_masks_t first_live();
-    row_masks_t live;
+  // Live columns of the rows as placed
+  function automatic tree_masks_t first_live();
+    tree_masks_t live;
     live = '0;
     for (int i = 0; i < NumDigits; i++) begin
-      live[2*i] = placed_row('1, DigitShift[i]);
+      live[2*i] = TreeMaxWidth'(placed_row('1, DigitShift[i]));
       live[2*i+1] = live[2*i];
     end
     return live;
-  endfunction
-
-  function automatic row_masks_t first_ones();
-    row_masks_t ones;
-    ones = '0;
-    ones[ConstantRow] = SignConstant;
-    return ones;
-  endfunction
-
-  // Columns of every row that can be non-zero, and the constant ones among
-  // them, before the first level and after each level
-  function automatic row_masks_t masks_after(int unsigned levels, bit want_ones);
-    row_masks_t live;
-    row_masks_t ones;
-    row_masks_t next_live;
-    row_masks_t next_ones;
-    int unsigned count;
-    int unsigned groups;
-    logic [DiffSumWidth-1:0] a;
-    logic [DiffSumWidth-1:0] b;
-    logic [DiffSumWidth-1:0] c;
-
-    live  = first_live();
-    ones  = first_ones();
-    count = NumRows;
-    for (int level = 0; level < levels; level++) begin
-      next_live = '0;
-      next_ones = '0;
-      groups = count / 3;
-      for (int group = 0; group < groups; group++) begin
-        a = live[3*group] | ones[3*group];
-        b = live[3*group+1] | ones[3*group+1];
-        c = live[3*group+2] | ones[3*group+2];
-        next_live[2*group] = a | b | c;
-        next_live[2*group+1] = ((a & b) | (a & c) | (b & c)) << 1;
-      end
-      for (int row = 3 * groups; row < count; row++) begin
-        next_live[row-groups] = live[row];
-        next_ones[row-groups] = ones[row];
-      end
-      live  = next_live;
-      ones  = next_ones;
-      count = count / 3 * 2 + count % 3;
-    end
-    return want_ones ? ones : live;
-  endfunction
-
-  // Lowest and highest column of a group that holds two live bits or more
-  function automatic int unsigned group_edge(row_masks_t live, row_masks_t ones,
-                                             int unsigned group, bit want_high);
-    logic [DiffSumWidth-1:0] a;
-    logic [DiffSumWidth-1:0] b;
-    logic [DiffSumWidth-1:0] c;
-    logic [DiffSumWidth-1:0] shared;
-    int unsigned low;
-    int unsigned high;
-
-    a = live[3*group] | ones[3*group];
-    b = live[3*group+1] | ones[3*group+1];
-    c = live[3*group+2] | ones[3*group+2];
-    shared = (a & b) | (a & c) | (b & c);
-    low = DiffSumWidth;
-    high = 0;
-    for (int column = DiffSumWidth - 1; column >= 0; column--) begin
-      if (shared[column]) begin
-        low = column;
-      end
-    end
-    for (int column = 0; column < DiffSumWidth; column++) begin
-      if (shared[column]) begin
-        high = column;
-      end
-    end
-    return want_high ? high : low;
   endfunction
 
   for (genvar tap = 0; tap < DiffTaps; tap++) begin : g_tap_check
@@ -213,11 +117,8 @@ module tic_skew_diff
 
   // |u| < 35,000 keeps |r| under 280, and the digits add up to 540, so
   // |d| < 2^12 and the sum never wraps
-  logic [DiffSumWidth-1:0] rows[NumRows];
-  logic low_carry;
+  logic [NumRows-1:0][DiffSumWidth-1:0] rows;
   logic [DerivWidth-1:0] deriv_next;
-  logic unused_carry;
-
 
   // Two rows for every digit
   always_comb begin
@@ -235,97 +136,19 @@ module tic_skew_diff
       rows[2*i]   = placed_row(added, DigitShift[i]);
       rows[2*i+1] = placed_row(complemented, DigitShift[i]);
     end
+    rows[ConstantRow] = SignConstant;
   end
 
-  assign rows[ConstantRow] = SignConstant;
-
-  // Carry-save tree. Each compressor covers only the columns where two of its
-  // rows or more can be non-zero, and the single bits around it pass by as
-  // wires, because a kept module would buffer them.
-  for (genvar level = 0; level < TreeLevels; level++) begin : g_level
-    localparam int unsigned Inputs = rows_after(level);
-    localparam int unsigned Groups = Inputs / 3;
-    localparam int unsigned Outputs = rows_after(level + 1);
-    localparam row_masks_t Live = masks_after(level, 1'b0);
-    localparam row_masks_t Ones = masks_after(level, 1'b1);
-
-    logic [DiffSumWidth-1:0] in_rows[Inputs];
-    logic [DiffSumWidth-1:0] out_rows[Outputs];
-
-    if (level == 0) begin : g_first
-      assign in_rows = rows;
-    end else begin : g_next
-      assign in_rows = g_level[level-1].out_rows;
-    end
-
-    for (genvar group = 0; group < Groups; group++) begin : g_compress
-      localparam int unsigned Low = group_edge(Live, Ones, group, 1'b0);
-      localparam int unsigned High = group_edge(Live, Ones, group, 1'b1);
-      localparam int unsigned Span = High - Low + 1;
-      localparam logic [DiffSumWidth-1:0] Window = DiffSumWidth'((2 ** Span - 1) << Low);
-
-      logic [DiffSumWidth-1:0] a;
-      logic [DiffSumWidth-1:0] b;
-      logic [DiffSumWidth-1:0] c;
-      logic [Span-1:0] sum;
-      logic [Span-1:0] majority;
-      logic [DiffSumWidth-1:0] sum_word;
-      logic [DiffSumWidth-1:0] majority_word;
-
-      assign a = in_rows[3*group];
-      assign b = in_rows[3*group+1];
-      assign c = in_rows[3*group+2];
-
-      tic_csa #(
-          .Width(Span),
-          .LiveA(Live[3*group][High:Low]),
-          .LiveB(Live[3*group+1][High:Low]),
-          .LiveC(Live[3*group+2][High:Low]),
-          .OnesA(Ones[3*group][High:Low]),
-          .OnesB(Ones[3*group+1][High:Low]),
-          .OnesC(Ones[3*group+2][High:Low])
-      ) u_csa (
-          .a(a[High:Low]),
-          .b(b[High:Low]),
-          .c(c[High:Low]),
-          .sum(sum),
-          .majority(majority)
-      );
-
-      always_comb begin
-        sum_word = '0;
-        sum_word[High:Low] = sum;
-        majority_word = '0;
-        majority_word[High:Low] = majority;
-      end
-
-      assign out_rows[2*group] = ((a | b | c) & ~Window) | sum_word;
-      assign out_rows[2*group+1] = majority_word << 1;
-    end
-
-    for (genvar row = 3 * Groups; row < Inputs; row++) begin : g_pass
-      assign out_rows[row-Groups] = in_rows[row];
-    end
-  end
-
-  // Carry-propagate adder, of which the rounded-off column gives only a carry
-  tic_carry_chain #(
-      .Width(DerivShift)
-  ) u_low (
-      .a(g_level[TreeLevels-1].out_rows[0][DerivShift-1:0]),
-      .b(g_level[TreeLevels-1].out_rows[1][DerivShift-1:0]),
-      .carry_in(1'b0),
-      .carry_out(low_carry)
-  );
-
-  tic_ripple_add #(
-      .Width(DerivWidth)
-  ) u_add (
-      .a(g_level[TreeLevels-1].out_rows[0][DiffSumWidth-1:DerivShift]),
-      .b(g_level[TreeLevels-1].out_rows[1][DiffSumWidth-1:DerivShift]),
-      .carry_in(low_carry),
-      .sum(deriv_next),
-      .carry_out(unused_carry)
+  // Carry-save tree and adder, of which the rounded-off column gives only a carry
+  tic_csa_tree #(
+      .Rows(NumRows),
+      .Width(DiffSumWidth),
+      .Dropped(DerivShift),
+      .RowLive(first_live()),
+      .RowOnes(tree_constant_row(ConstantRow, TreeMaxWidth'(SignConstant)))
+  ) u_tree (
+      .rows(rows),
+      .result(deriv_next)
   );
 
   always_ff @(posedge clk) begin
