@@ -161,7 +161,8 @@ def baseline(args, tests):
 def prove(args, row, folder):
     """Run the row's equivalence job on a renamed copy of the mutant unit."""
     job = proof_job(row)
-    script = EQUIV_DIR / f"{job}.sby"
+    name, _, task = job.partition(":")
+    script = EQUIV_DIR / f"{name}.sby"
     if not script.exists():
         return "proof-error", f"no {script.relative_to(ROOT)}"
 
@@ -175,8 +176,10 @@ def prove(args, row, folder):
     (folder / "equiv").mkdir()
     (folder / "equiv" / f"{module}_mutant.sv").write_text(renamed)
 
-    log = folder / f"{job}.log"
-    command = [args.sby, "-f", "-d", str(folder / job), str(script.relative_to(ROOT))]
+    work = job.replace(":", "_")
+    log = folder / f"{work}.log"
+    command = [args.sby, "-f", "-d", str(folder / work), str(script.relative_to(ROOT)),
+               *([task] if task else [])]
     environment = {**BUILD_ENV, "MUTANT_RTL": str(folder / "equiv")}
     # Killing sby alone would leave its solvers running, so a late job loses its process group
     try:

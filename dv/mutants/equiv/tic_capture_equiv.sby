@@ -1,7 +1,14 @@
 # Capture unit against its mutant, unbounded by k-induction
 #
 # Run from the repository root with MUTANT_RTL naming the folder that holds
-# tic_capture_mutant.sv.
+# tic_capture_mutant.sv. The task names the registers the mutant may hold
+# apart: gap, pending (the pending start and the open schedule) or
+# candidate (the candidate pipe).
+
+[tasks]
+gap
+pending
+candidate
 
 [options]
 mode prove
@@ -12,7 +19,9 @@ multiclock on
 smtbmc bitwuzla
 
 [script]
-read_slang --compat=vcs tic_pkg.sv tic_cal_ctrl_if.sv tic_word_if.sv tic_window_if.sv tic_clock_gate.sv tic_majority.sv tic_carry_chain.sv tic_capture.sv tic_capture_mutant.sv tic_capture_equiv.sv --top tic_capture_equiv
+gap: read_slang --compat=vcs -G Free="gap" tic_pkg.sv tic_cal_ctrl_if.sv tic_word_if.sv tic_window_if.sv tic_clock_gate.sv tic_majority.sv tic_carry_chain.sv tic_capture.sv tic_capture_mutant.sv tic_capture_equiv.sv --top tic_capture_equiv
+pending: read_slang --compat=vcs -G Free="pending" tic_pkg.sv tic_cal_ctrl_if.sv tic_word_if.sv tic_window_if.sv tic_clock_gate.sv tic_majority.sv tic_carry_chain.sv tic_capture.sv tic_capture_mutant.sv tic_capture_equiv.sv --top tic_capture_equiv
+candidate: read_slang --compat=vcs -G Free="candidate" tic_pkg.sv tic_cal_ctrl_if.sv tic_word_if.sv tic_window_if.sv tic_clock_gate.sv tic_majority.sv tic_carry_chain.sv tic_capture.sv tic_capture_mutant.sv tic_capture_equiv.sv --top tic_capture_equiv
 prep -top tic_capture_equiv
 
 [files]

@@ -1,8 +1,14 @@
 // Equivalence miter of the capture unit against a mutant copy
+//
+// Free names the registers the mutant may hold apart from the unit: "gap",
+// "pending" (the pending start and the open schedule) or "candidate" (the
+// candidate pipe). Every other register must match in every cycle.
 
 module tic_capture_equiv
   import tic_pkg::*;
-(
+#(
+    parameter string Free = "gap"
+) (
     input logic clk,
     input logic rst_n,
 
@@ -25,9 +31,15 @@ module tic_capture_equiv
 
   logic [ClipCountWidth-1:0] clip_count_original;
   logic [ClipCountWidth-1:0] clip_count_mutant;
-  logic same_state;
+  logic same_shared;
   logic same_gap;
-  logic gap_idle;
+  logic same_pending;
+  logic same_open;
+  logic same_candidates;
+  logic same_state;
+  logic rst_n_before;
+  logic track_before;
+  logic acc_start_before;
 
   // Shared inputs
   tic_cal_ctrl_if ctrl ();
@@ -77,15 +89,12 @@ module tic_capture_equiv
   // Reset in the first cycle
   always_ff @(posedge clk) initial_cycle <= 1'b0;
 
-  // Every register but gap
-  assign same_state =
+  // Every register that no Free setting names
+  assign same_shared =
       u_original.lfsr == u_mutant.lfsr &&
-      u_original.start_pending == u_mutant.start_pending &&
-      u_original.open == u_mutant.open &&
       u_original.level == u_mutant.level &&
       u_original.windows_mask == u_mutant.windows_mask &&
       u_original.open_pipe == u_mutant.open_pipe &&
-      u_original.candidate_pipe == u_mutant.candidate_pipe &&
       u_original.kept_total == u_mutant.kept_total &&
       u_original.ended == u_mutant.ended &&
       u_original.counted_pipe == u_mutant.counted_pipe &&
@@ -100,22 +109,68 @@ module tic_capture_equiv
       u_original.captured_guard == u_mutant.captured_guard &&
       clip_count_original == clip_count_mutant;
 
-  // The gaps may differ only while no schedule is open or about to open
   assign same_gap = u_original.gap == u_mutant.gap;
-  assign gap_idle = !u_original.open && !u_original.start_pending;
+  assign same_pending = u_original.start_pending == u_mutant.start_pending;
+  assign same_open = u_original.open == u_mutant.open;
+  assign same_candidates = u_original.candidate_pipe == u_mutant.candidate_pipe;
+
+  // Every register outside the Free set
+  assign same_state = same_shared && (Free == "gap" || same_gap) &&
+      (Free == "pending" || same_pending && same_open) &&
+      (Free == "candidate" || same_candidates);
+
+  always_ff @(posedge clk) begin
+    rst_n_before <= rst_n;
+    track_before <= track;
+    acc_start_before <= acc_start;
+  end
 
   // Both copies power up in the same state, then rst_n is free
   always_comb begin
     if (initial_cycle) begin
       assume (!rst_n);
-      assume (same_state && same_gap);
+      assume (same_shared && same_gap && same_pending && same_open && same_candidates);
     end
   end
 
-  // Invariants
   always_comb begin
     assert (same_state);
-    assert (same_gap || gap_idle);
+  end
+
+  if (Free == "gap") begin : g_gap
+    // The gaps may differ only while no schedule is open or about to open
+    always_comb begin
+      assert (same_gap || !u_original.open && !u_original.start_pending);
+    end
+  end else if (Free == "pending") begin : g_pending
+    // Sequencer contract, which tic_capture_checker asserts in every test:
+    // TRACK is out of force in the cycle after rst_n, and it comes into force
+    // only in the cycle after a start. The cycles with rst_n low are left
+    // out, as in the checker, because the unit then ignores TRACK.
+    always_comb begin
+      if (!initial_cycle && rst_n) begin
+        assume (!track || rst_n_before && (track_before || acc_start_before));
+      end
+    end
+
+    // The mutant's start is pending only in the cycle after rst_n, and the
+    // schedule it opens lives for the one cycle after that, with TRACK low in
+    // both.
+    always_comb begin
+      assert (same_pending || !rst_n_before && u_mutant.start_pending && !u_original.open &&
+              !u_mutant.open);
+      assert (same_open || rst_n_before && !track_before && !acc_start_before &&
+              u_mutant.open && !u_original.start_pending && same_pending);
+    end
+  end else if (Free == "candidate") begin : g_candidate
+    // A stage of the candidate pipe may differ only where the open pipe is
+    // clear. Both are cleared at the same edge and shift together, so the
+    // ones the mutant leaves behind never meet an open word.
+    always_comb begin
+      assert (((u_original.candidate_pipe ^ u_mutant.candidate_pipe) & u_original.open_pipe) == '0);
+    end
+  end else begin : g_unknown
+    $error("Free names no register set");
   end
 
   // Outputs

@@ -1,28 +1,0 @@
-# Capture unit against its candidate pipe mutant, unbounded by k-induction
-#
-# Run from the repository root with MUTANT_RTL naming the folder that holds
-# tic_capture_mutant.sv.
-
-[options]
-mode prove
-depth 2
-multiclock on
-
-[engines]
-smtbmc bitwuzla
-
-[script]
-read_slang --compat=vcs tic_pkg.sv tic_cal_ctrl_if.sv tic_word_if.sv tic_window_if.sv tic_clock_gate.sv tic_majority.sv tic_carry_chain.sv tic_capture.sv tic_capture_mutant.sv tic_capture_candidate_equiv.sv --top tic_capture_candidate_equiv
-prep -top tic_capture_candidate_equiv
-
-[files]
-rtl/tic_pkg.sv
-rtl/tic_cal_ctrl_if.sv
-rtl/tic_word_if.sv
-rtl/tic_window_if.sv
-rtl/tic_clock_gate.sv
-rtl/tic_majority.sv
-rtl/tic_carry_chain.sv
-rtl/tic_capture.sv
-${MUTANT_RTL}/tic_capture_mutant.sv
-dv/mutants/equiv/tic_capture_candidate_equiv.sv
