@@ -46,7 +46,9 @@ module tic_csa_tree
   // input rows.
   for (genvar level = 0; level <= Levels; level++) begin : g_level
     localparam int unsigned Inputs = tree_rows_after(Rows, level);
-    localparam tree_sources_t Sources = tree_sources_after(FirstLive, FirstOnes, Rows, Width, level);
+    localparam tree_sources_t Sources = tree_sources_after(
+        FirstLive, FirstOnes, Rows, Width, level
+    );
 
     logic [Inputs-1:0][Width-1:0] in_rows;
     logic [Inputs-1:0][Width-1:0] port_rows;
@@ -83,8 +85,12 @@ module tic_csa_tree
     end else begin : g_reduce
       localparam int unsigned Groups = Inputs / 3;
       localparam int unsigned Outputs = tree_rows_after(Rows, level + 1);
-      localparam tree_masks_t Live = tree_masks_after(FirstLive, FirstOnes, Rows, Width, level, 1'b0);
-      localparam tree_masks_t Ones = tree_masks_after(FirstLive, FirstOnes, Rows, Width, level, 1'b1);
+      localparam tree_masks_t Live = tree_masks_after(
+          FirstLive, FirstOnes, Rows, Width, level, 1'b0
+      );
+      localparam tree_masks_t Ones = tree_masks_after(
+          FirstLive, FirstOnes, Rows, Width, level, 1'b1
+      );
 
       logic [Outputs-1:0][Width-1:0] out_rows;
 

@@ -13,7 +13,7 @@ cover: depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang --compat=vcs tic_pkg.sv tic_clock_gate.sv tic_apb_if.sv tic_host_if.sv tic_stat_rd_if.sv tic_regs.sv tic_regs_flat.sv tic_apb_requester_formal.sv tic_regs_formal.sv --top tic_regs_formal
+read_slang --compat=vcs -G Properties="writes" tic_pkg.sv tic_clock_gate.sv tic_apb_if.sv tic_host_if.sv tic_stat_rd_if.sv tic_regs.sv tic_apb_requester_formal.sv tic_regs_formal.sv --top tic_regs_formal
 prep -top tic_regs_formal
 simplemap t:$logic_and
 opt_expr
@@ -28,6 +28,5 @@ rtl/tic_apb_if.sv
 rtl/tic_host_if.sv
 rtl/tic_stat_rd_if.sv
 rtl/tic_regs.sv
-dv/formal/tic_regs_flat.sv
 dv/formal/tic_apb_requester_formal.sv
 dv/formal/tic_regs_formal.sv
