@@ -556,7 +556,10 @@ the RTL through Yosys's ``read_slang`` front end. Each property set in
 ``dv/formal`` has a harness that instantiates its unit through a thin
 wrapper with flat ports (slang refuses a top module with interface ports),
 leaves the unit's inputs free and states what the neighbouring units
-guarantee as assumptions. The ``read_slang`` flow takes only immediate
+guarantee as assumptions. The three sets of the register block (``regs``,
+``regs_irq`` and ``regs_wait``) share one harness, which connects the
+block's interfaces itself and holds the APB requester's rules, and each
+script picks its properties through the harness's ``Properties`` parameter. The ``read_slang`` flow takes only immediate
 assertions and clocked ``assert property`` statements of one expression, so
 every property is written as a plain implication over the current cycle and
 history registers that the harness keeps. Every property also stands as
