@@ -155,33 +155,30 @@ constant ones of the sign row. Everything else is worked out from these by
 the constant functions of ``tic_csa_tree_pkg``. The trees are written on
 whole words. Every level takes its rows three at a time into ``tic_csa``,
 which forms ``s = a ^ b ^ c`` and the majority, and the tree places the
-majority one column up as the carry row. Rows left over
-pass to the next level, so 8 rows take four levels in the gain stage, 29 take
-eight in the differentiator and 7 take four in the skew product. The last two
-rows go to one ripple adder (``tic_ripple_add``), and the columns below the
-registered bits only feed its carry in through ``tic_carry_chain``. Booth
-rows are selected in ``tic_booth_row``, one module per row.
+majority one column up as the carry row. Rows left over pass to the next
+level, so 8 rows take four levels in the gain stage, 29 take eight in the
+differentiator and 7 take four in the skew product. The last two rows go to
+one ripple adder (``tic_ripple_add``), and the columns below the registered
+bits only feed its carry in through ``tic_carry_chain``. Booth rows are
+selected in ``tic_booth_row``, one module per row.
 
-The flow keeps every module and carries no constant across a module port,
-so a compressor over the whole word would keep a full adder in columns that
-are always zero, and a bit that only passes through a kept module comes out
-as a buffer. The tree therefore works out at elaboration which columns of
-each row can be non-zero and which are constant ones, level by level, and
-gives every compressor only the columns where two of its rows or more meet,
-with those masks as parameters. The single bits around that window pass by
-as wires inside the tree. The tree is a kept module too, so it also tracks
-where every bit of every level comes from. A bit that passes the whole tree
-by reaches the adder straight from the input port, which is a port-to-port
-connection and costs no buffer, while a bit that would leave the tree unchanged
-would. A constant at the port of a compressor or of the adder is taken from
-an input bit that holds it (a zero column of the rows, or the sign row for a
-one), so the tree needs no tie cell of its own. The shared tree maps to the same
-cells as the three trees written out in each stage did, and the stages come
-to 398, 610 and 447 cells (``make synth TOP=tic_lane``, ``TOP=tic_skew_diff``
-and ``TOP=tic_skew_mac``). The skew product lost two cells in the Booth
-recoder and the saturation, which the mapper now lays out a little
-differently. The masks are a superset of the live columns, so a wrong mask would
-show up as a wrong sum in ``random_coef`` rather than as lost area. The same
+The flow keeps every module and carries no constant across a module port, so
+a compressor over the whole word would keep a full adder in columns that are
+always zero, and a bit that only passes through a kept module comes out as a
+buffer. The tree therefore works out at elaboration which columns of each
+row can be non-zero and which are constant ones, level by level, and gives
+every compressor only the columns where two of its rows or more meet, with
+those masks as parameters. The single bits around that window pass by as
+wires. The tree is a kept module too, so it also tracks where every bit of
+every level comes from, and the adder sits inside it. A bit that passes the
+whole tree by then goes straight from the tree's input port to the adder's,
+which costs no buffer, where leaving the tree as part of a row would cost
+one. A constant at the port of a compressor or of the adder is taken from an
+input bit that holds it (a zero column of the rows, or the sign row for a
+one), so the tree needs no tie cell of its own. The shared tree maps to the
+same cells as the three trees written out in each stage did. The masks are
+a superset of the live columns, so a wrong mask would show up as a wrong sum
+in ``random_coef`` rather than as lost area. The same
 trees written inline, as plain XOR and majority logic in the stage, came to
 514 cells for one gain stage against 454 as kept modules, because the
 speed-oriented mapper restructures the inline logic together with the Booth
@@ -425,7 +422,7 @@ synthesised alone.
      - 403
      - 500
      - 8,000
-     - 449
+     - 447
    * - ``tic_input``
      -
      -
@@ -443,7 +440,12 @@ whole-block run of the final RTL, with the statistics side, register block
 and loop changes merged, gives the lanes 6,368 cells (398 per lane), the
 differentiators 9,760 (610), the skew products 7,184 (449), the input stage
 572 and the datapath 25,065 in all. With the bank at 4,221 the path and the
-bank come to 29,286 cells, inside their share of 30,000.
+bank come to 29,286 cells, inside their share of 30,000. That run predates
+the shared tree. Synthesised alone after it, the gain stage and the
+differentiator keep their 398 and 610 cells, and the skew product comes to
+447, two fewer, because the mapper lays out its Booth recoder and saturation
+a little differently. Each unit keeps its worst setup slack (``make synth
+TOP=<unit>``).
 
 The worst setup slack at the slow corner is 193.1 ps in the final run, from
 the loop program's state through the operand selects and the adder to the
