@@ -297,18 +297,22 @@ mutants:
 	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --testlist $(TESTLIST) --rtl-f $(RTL_F) --known $(KNOWN_ISSUES) \
 	  --out $(MUTANT_DIR) --jobs $(JOBS)
 
-# Synthesis on ASAP7, TOP selects the unit
+# Synthesis on ASAP7, TOP selects the unit. KEEP_UNITS=1 keeps every unit
+# whole as well, in a run of its own, so that cells can be counted by unit.
 
+KEEP_UNITS ?= 0
+SYNTH_VARIANT := $(TOP)$(if $(filter 1,$(KEEP_UNITS)),_units)
 SYNTH_WORK := $(abspath $(BUILD)/synth)
-SYNTH_LOGS := $(SYNTH_WORK)/logs/asap7/tic/$(TOP)
-SYNTH_REPORTS := $(SYNTH_WORK)/reports/asap7/tic/$(TOP)
+SYNTH_LOGS := $(SYNTH_WORK)/logs/asap7/tic/$(SYNTH_VARIANT)
+SYNTH_REPORTS := $(SYNTH_WORK)/reports/asap7/tic/$(SYNTH_VARIANT)
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(SYNTH_WORK) FLOW_VARIANT=$(TOP) SYNTH_TOP=$(TOP) NUM_CORES=$(JOBS)
+  WORK_HOME=$(SYNTH_WORK) FLOW_VARIANT=$(SYNTH_VARIANT) SYNTH_TOP=$(TOP) NUM_CORES=$(JOBS) \
+  TIC_KEEP_UNITS=$(KEEP_UNITS)
 
 synth:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
 	@mkdir -p $(SYNTH_LOGS)
-	@echo "synth: $(TOP), log in $(SYNTH_LOGS)"
+	@echo "synth: $(SYNTH_VARIANT), log in $(SYNTH_LOGS)"
 	@$(ORFS) synth > $(SYNTH_LOGS)/flow.log 2>&1 || { tail -n 30 $(SYNTH_LOGS)/flow.log; exit 1; }
 	@$(ORFS) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=synth_timing > /dev/null 2>&1 \
 	  || { tail -n 30 $(SYNTH_LOGS)/synth_timing.log; exit 1; }

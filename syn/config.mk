@@ -15,11 +15,17 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# Hierarchical netlist, so cells can be counted by unit. slang names each
-# instance's module after its path, which the flow's keep list cannot match,
-# so we leave the keep size empty and every module is kept.
+# Only the arithmetic bit cells and rows are kept, and everything else is
+# flattened. slang names each instance's module after its path, which the
+# flow's keep list cannot match, so syn/keep.tcl marks them by name pattern
+# right after elaboration. We take the hierarchical path with a keep size no
+# module reaches, because the flat path (SYNTH_HIERARCHICAL = 0) trips an
+# assertion in Yosys's FSM extraction on the flattened block. TIC_KEEP_UNITS
+# = 1 keeps the units as well, for a count by unit.
 export SYNTH_HIERARCHICAL = 1
-export SYNTH_MINIMUM_KEEP_SIZE :=
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+export SYNTH_CANONICALIZE_TCL = $(TIC_ROOT)/syn/keep.tcl
+export TIC_KEEP_UNITS ?= 0
 
 # The lane RAM is two fake RAM macros, which tic_ram_sp instantiates when
 # TIC_ASAP7_MACROS is defined. tic_clock_gate instantiates the platform's

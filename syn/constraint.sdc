@@ -16,6 +16,10 @@ set data_outputs [all_outputs]
 # input and take the same time from every output path. A unit laid out alone
 # has no such register and counts from the port.
 set reference [get_pins -quiet {u_datapath/u_input/valid*/CLK}]
+if {![llength $reference]} {
+  # The same flop in a flattened netlist
+  set reference [get_pins -quiet {u_datapath.u_input.valid*/CLK}]
+}
 if {[llength $reference]} {
   set reference_pin [list -reference_pin [lindex $reference 0]]
 } elseif {[llength [get_ports -quiet adc_valid]]} {
