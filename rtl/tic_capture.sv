@@ -4,11 +4,11 @@
 // cycles after each candidate the qualifier's flags decide whether its window
 // is kept, the N-th kept window closing the accumulation. When the window's
 // word reaches the registered tap we capture its sixteen raw samples and then
-// lane 0 of the next word, each behind a clock gate. The statistics engine
-// then shifts the samples down one lane after each lane's two products, so
-// only the two lowest are saturated at the level. A start or soft reset
-// flushes every flag in flight, since those words belong to the old
-// accumulation.
+// lane 0 of the next word, each behind a clock gate. The samples stay put,
+// and a one-hot lane pointer moves down one lane at each of the statistics
+// engine's shifts, so only the two lanes it picks are saturated at the level.
+// A start or soft reset flushes every flag in flight, since those words
+// belong to the old accumulation.
 
 module tic_capture
   import tic_pkg::*;
@@ -72,6 +72,9 @@ module tic_capture
   logic guard_clk;
   logic [NumLanes-1:0][TapWidth-1:0] captured_lanes;
   logic [TapWidth-1:0] captured_guard;
+  logic [NumLanes:0][TapWidth-1:0] window_lanes;
+  logic [NumLanes:0] lane_pointer;
+  logic [WindowHeads-1:0][TapWidth-1:0] picked;
   logic [WindowHeads-1:0][TapWidth-1:0] head;
   logic clip_held;
 
@@ -227,12 +230,10 @@ module tic_capture
     end
   end
 
-  // Capture register: word n in cycle n+7, lane 0 of word n+1 in cycle n+8,
-  // then one lane down at every shift. A capture wins over the last shift of
-  // the window before.
+  // Capture register: word n in cycle n+7, lane 0 of word n+1 in cycle n+8
   tic_clock_gate u_lanes_gate (
       .clk(clk),
-      .enable(capture_word || window.shift),
+      .enable(capture_word),
       .gated_clk(lanes_clk)
   );
 
@@ -242,17 +243,34 @@ module tic_capture
       .gated_clk(guard_clk)
   );
 
-  always_ff @(posedge lanes_clk) begin
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      if (capture_word) captured_lanes[lane] <= word.sample[lane];
-      else if (lane == NumLanes - 1) captured_lanes[lane] <= captured_guard;
-      else captured_lanes[lane] <= captured_lanes[lane+1];
-    end
-  end
+  always_ff @(posedge lanes_clk) captured_lanes <= word.sample;
 
   always_ff @(posedge guard_clk) captured_guard <= word.sample[0];
 
-  // Level saturation of the two lowest lanes. The magnitude of a negative
+  assign window_lanes = {captured_guard, captured_lanes};
+
+  // Lane pointer: lane 0 at a capture, one lane down at every shift, and it
+  // stays on the guard lane once there. A capture wins over the last shift
+  // of the window before.
+  always_ff @(posedge clk) begin
+    if (!rst_n) lane_pointer <= '0;
+    else if (capture_word) lane_pointer <= (NumLanes + 1)'(1);
+    else if (window.shift)
+      lane_pointer <= {
+        lane_pointer[NumLanes] || lane_pointer[NumLanes-1], lane_pointer[NumLanes-2:0], 1'b0
+      };
+  end
+
+  // Lanes k and k+1 for pointer k, both the guard lane at the end
+  always_comb begin
+    picked = '0;
+    for (int lane = 0; lane <= NumLanes; lane++) begin
+      picked[0] |= {TapWidth{lane_pointer[lane]}} & window_lanes[lane];
+      picked[1] |= {TapWidth{lane_pointer[lane]}} & window_lanes[lane==NumLanes?lane : lane+1];
+    end
+  end
+
+  // Level saturation of the two picked lanes. The magnitude of a negative
   // sample is taken as its complement, which is one short, and the sign goes
   // in as the carry, so the chain's carry out says |sample| > level.
   assign level_inverted = ~level[TapWidth-2:0];
@@ -263,7 +281,7 @@ module tic_capture
     logic [TapWidth-2:0] magnitude;
     logic over;
 
-    assign sample = captured_lanes[index];
+    assign sample = picked[index];
     assign negative = sample[TapWidth-1];
     assign magnitude = sample[TapWidth-2:0] ^ {(TapWidth - 1) {negative}};
 
