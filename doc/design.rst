@@ -41,9 +41,9 @@ Units
      - Good flags and hold-offs, qualified words, the registered tap, the
        concentration detector
    * - ``tic_capture``
-     - Capture LFSR and candidates, accumulation start and end, the shifting
-       capture register with the level saturation of its two lowest lanes,
-       the clip count
+     - Capture LFSR and candidates, accumulation start and end, the capture
+       register with a lane pointer and the level saturation of the two lanes
+       it picks, the clip count
    * - ``tic_lane_sums``
      - Full-rate lane sums M in narrow per-lane parts with one shared fold
        adder, and their word count C
@@ -547,15 +547,14 @@ bits, RESTORE_CRC, ``irq``, the five command pulses and the PRDATA register
 with its ready flag. At about 1.5 cells a flop that is about 570 cells, and
 the read tree selects among 596 source bits at about one cell each, so the
 function costs about 1,170 cells before address decode and write enables.
-The 52 byte clock gates take 104 cells, because the gate wrapper ties its
-test enable low through a tie cell of its own. A further 324 cells are
-buffers that the flow puts between the configuration, MODE_REQ and
-RESTORE_CRC flops and the output bits that they drive. Each output bit
-takes its value from a flop of its own generate block, so it carries a
-second name and the flow buffers the connection. Writing the flops into
-the output variable itself would remove these buffers, but that variable
-would then be written under 50 gated clocks, which Verilator reports as
-multiply driven, so this is left for a later version.
+With every module kept, the 52 byte clock gates took 104 cells, because
+the gate wrapper tied its test enable low through a tie cell of its own,
+and a further 324 cells were buffers that the mapper put between the
+configuration, MODE_REQ and RESTORE_CRC flops and the output bits that they
+drive. In the flat netlist of ``make synth`` both are gone (see Synthesis).
+Counted as a kept unit (``make synth KEEP_UNITS=1``) the block still
+carries the output buffers, so its figure there overstates what it adds to
+the block.
 
 Calibration side
 ----------------
@@ -609,8 +608,8 @@ multiply.
        handed to the statistics engine (cycle T below)
    * - T to T+31
      - ``tic_stats``
-     - the 32 products, one per cycle, the capture register shifting down
-       one lane after each pair product
+     - the 32 products, one per cycle, the capture's lane pointer moving
+       down one lane after each pair product
    * - T+1 to T+33
      - ``tic_stats``
      - read and write of each product's lane RAM word; WINDOW_COUNT counts
@@ -673,12 +672,12 @@ cycle T+i+2. Product 2l is the square of lane l and product 2l+1 its pair:
    i = 2l:    v[l] * v[l]         square of lane l
    i = 2l+1:  v[l] * v[l+1]       pair of lane l
 
-Both operands come from the two lowest lanes of the capture register, which
-holds the raw tap samples. ``tic_stats`` asks for a shift after every pair
-product, and the capture register then moves down one lane, with lane 0 of
-word n+1 (captured in T) entering at the top. The operand select is a single
-2:1 choice between the square and the pair partner, and only the two lowest
-lanes are saturated at the level, in ``tic_capture``.
+Both operands come from the two lanes of the capture register that its lane
+pointer picks, and the register holds the raw tap samples. ``tic_stats`` asks
+for a shift after every pair product, and the pointer then moves down one
+lane, to lane 0 of word n+1 (captured in T) after the sixteenth. The operand
+select is a single 2:1 choice between the square and the pair partner, and
+only the two picked lanes are saturated at the level, in ``tic_capture``.
 
 The lane RAM is two one-port RAMs of 16 words, the P half (40 bits) and the R
 half (41 bits). Product i is added to the old sum of its lane and half: the
@@ -745,8 +744,10 @@ Capture and qualifier
 ~~~~~~~~~~~~~~~~~~~~~
 
 The capture register keeps raw tap samples, behind one clock gate for lanes
-0 to 15 (open at a capture and at every shift) and one for lane 0 of the
-next word. The level is taken at the start as 13 bits, and N as the mask of
+0 to 15 (open at a capture only) and one for lane 0 of the next word. The
+samples never move. A one-hot pointer of 17 flops picks lanes k and k+1 in
+two AND-OR selects, which costs less than the 2:1 load-or-shift choice the
+register had on each of its 208 bits. The level is taken at the start as 13 bits, and N as the mask of
 bits 12 to 15 of N - 1, so the kept-window count is 16 bits and the last
 window is found without a 17-bit compare. The clip count counts the raw clip
 flags of the tap, which the tap samples do not show, so it stays a 17-bit
@@ -1075,8 +1076,8 @@ Wide adds are ripple-carry chains of ``tic_full_adder`` modules
 ``tic_majority`` modules (``tic_carry_chain``). This covers the lane sums and
 their fold, the add before the lane RAM, the concentration detector's sums
 and squarer, the level saturation and the hold-off comparisons. The flow
-keeps every module, so each full adder maps to three cells and each majority
-to one. The flow's mapper works for speed: it rebuilds a chain written as one
+keeps the full adder and majority modules whole (see Synthesis below), so
+each full adder maps to three cells and each majority to one. The flow's mapper works for speed: it rebuilds a chain written as one
 block of logic into carry lookahead of about twice the cells, and it turns a
 plain ``a + b`` into a Kogge-Stone adder of about three times the cells. Note
 that the saving depends on the flow keeping the small modules. Counters of
@@ -1086,7 +1087,7 @@ into the RAM, about 41 majority delays.
 
 Registers that load seldom sit behind ``tic_clock_gate`` instead of a hold
 multiplexer per bit. These are the capture register (lanes 0 to 15 at the
-capture and at each shift, lane 16 a cycle after the capture), the low parts
+capture, lane 16 a cycle after the capture), the low parts
 of the lane sums with C, each lane's carry and high part, the capture LFSR,
 the level and N taken at a start, the concentration detector's block sum,
 average, sums and squarer, and the multiplier operands. A register of this
@@ -1120,6 +1121,50 @@ register output of the correction path. The lane sums must take word n at
 the edge that ends cycle n+7, to change in cycle n+8 exactly, so the sixteen
 tap samples are held for one cycle somewhere, and the capture register loads
 from the same register.
+
+Synthesis
+---------
+
+``make synth`` keeps four kinds of module whole and flattens everything
+else: ``tic_full_adder``, ``tic_majority``, ``tic_csa`` and
+``tic_booth_row``. These are the bit cells and rows whose structure the
+speed-oriented mapper must not rebuild. ``syn/keep.tcl`` marks them right
+after elaboration by name pattern, because slang names every instance's
+module after its path and the flow's own keep list takes exact names. Until
+now every module was kept. The mapper then buffered the outputs of each
+kept module that also fed logic inside it (the register block alone carried
+458 buffer cells), each clock gate wrapper had its own tie cell, and no logic was
+shared or simplified across a unit boundary.
+
+We take the flow's hierarchical path with a keep size that no module
+reaches, rather than its flat path. On the flat path Yosys stops on an
+internal assertion in FSM extraction for the flattened block. The SDC finds
+the input register for its port delays under its flattened name as well.
+
+A flat netlist has no count by unit, and the calibration units cannot be
+synthesised alone, because slang refuses a top module with interface ports.
+``make synth KEEP_UNITS=1`` therefore runs the whole block once more with
+the units kept as well, which gives each unit with its own flattened
+content. A unit counted this way still carries the buffers on its own
+outputs, so the units add up to more than the flat block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Worst setup slack at WC
+   * - Every module kept (before), ``make synth``
+     - 51,720
+     - +193.1 ps
+   * - Arithmetic cells kept, the rest flat, RTL before the capture change
+     - 49,335
+     - +281.0 ps
+
+The first row was measured again on this tree before the change and
+matches the earlier figure exactly. The second row is the configuration of
+``make synth`` run on the RTL before the capture register change (see
+Capture and qualifier).
 
 Layout
 ------

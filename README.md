@@ -256,8 +256,8 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | The four statistics-side units are over their lines of the area plan: capture 1,288 against 700, qualifier 1,263 against 800, lane sums 2,390 against 1,800, statistics 2,561 against 2,000. | `make synth`. *Pecos-TIADC design description*, Area of the statistics side, counts what each function costs at the minimum: about 1,950 for the lane sums, 900 for the capture, 1,000 for the qualifier (209 of its flops are the registered tap that keeps STAT_M exact at n+8) and 1,600 for the statistics engine. No feature was dropped. |
 | `tic_loop_program.sv` holds about 635 lines of logic. | Slightly over the house guideline of about 600; the update program is one state machine. |
 | The lane-mean assertion on committed gains and skews covers only loops that learned without a clamped lane. | After a clamp that follows the zero-sum step the lane mean may legitimately leave ±16 LSB, as the calibration algorithm allows. |
-| The area savings of the calibration side depend on the flow keeping every module. | The kept full-adder and majority modules are mapped one by one; with a module keep size set, the flow's final mapping would rebuild the chains as fast adders. |
-| `make synth TOP=<unit>` works only for `tic_top` and for units with flat ports. | slang refuses a top module with interface ports. Unit counts come from the `tic_top` run. |
+| The area savings of the arithmetic depend on the flow keeping the bit cells and rows whole. | `syn/keep.tcl` marks `tic_full_adder`, `tic_majority`, `tic_csa` and `tic_booth_row` by name pattern after elaboration; without it the flow's final mapping would rebuild the chains as fast adders. |
+| `make synth TOP=<unit>` works only for `tic_top` and for units with flat ports. | slang refuses a top module with interface ports. Unit counts come from `make synth KEEP_UNITS=1`, a run of the whole block with the units kept. |
 | `$isunknown` checks in the bound checkers cannot fire in Verilator. | Verilator models two states. Unknown values are covered by the random initial state of every test instead. |
 | Two properties of the loop engine are checked in simulation only, not proved: a frozen loop writes back its active values, and a vector learned without a clamped lane sums to zero. | An update runs for almost 1,000 cycles through the loop's 78-bit datapath, beyond a bounded proof in the time of `make formal`. The proof of frozen coefficients at the bank (`make formal`, set `frozen`) assumes the first; of the second only the vector sum T of the step pipeline is proved (set `loop_step`), not the fill pass that subtracts it. |
 | The capture spacing is proved at the unit's ports only with every word qualified. | The candidates have no port; the schedule never depends on the word flags, and the checker's `candidate_spacing` checks every candidate in every test. |
