@@ -826,6 +826,41 @@ cell is allowed.
   other registers into 32 bits (about 500), and about 120 flops come to
   about 1,600 before control.
 
+With only the arithmetic cells kept (see Synthesis), ``make synth
+KEEP_UNITS=1`` gives the units below, each kept whole with its content
+flattened and its outputs buffered. The middle column is ``make synth`` with
+every module kept, as before. Only the capture changed in its RTL: its
+samples now stay put, and a one-hot lane pointer picks the two operand
+lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Plan
+     - Every module kept
+     - Units kept
+   * - ``tic_stats``
+     - 2,000
+     - 2,561
+     - 2,504
+   * - ``tic_lane_sums``
+     - 1,800
+     - 2,390
+     - 2,347
+   * - ``tic_capture``
+     - 700
+     - 1,288
+     - 1,183
+   * - ``tic_qualifier``
+     - 800
+     - 1,263
+     - 1,258
+   * - ``tic_regs``
+     - 1,200
+     - 1,861
+     - 1,819
+
 Loop engine
 ~~~~~~~~~~~
 

@@ -142,8 +142,8 @@ Every figure below was measured in this tree with the make target named.
 | Layout of the whole block | not finished: the block as it stood before the area rework (68,562 cells) placed with its clock tree at +95.3 ps setup and +0.4 ps hold (worst of both corners); the run was stopped in global routing | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` (table below) |
 | Synthesized netlist from an unknown start: reset, register accesses, 400 words of the correction path | pass, every output known after reset | | `make gls` |
 | Planted faults, 52 rows | 46 killed, 5 proved equivalent by miters that the runner runs (M43, M48, M51, M62, M65; M48 and M62 under environment assumptions that the bound checkers assert in every test), 1 waived as equivalent (M13) | at most 2 waived | `make mutants`; M05 survived its former test `saturation 401` in the full run and was then killed alone by its new test `stats_clip 2401` with the same runner |
-| Cells, calibration side, sequencer and registers | 22,433 (capture 1,288, qualifier 1,263, lane sums 2,390, statistics 2,561, loop engine 11,160, monitors 1,424, sequencer 486, registers 1,861) | under 10,000 | `make synth` |
-| Cells of the calibration units against the plan's lines | capture 1,288 (700), qualifier 1,263 (800), lane sums 2,390 (1,800), statistics 2,561 (2,000), loop engine with monitors 12,584 (2,500), sequencer 486 (500), registers 1,861 (1,200) | the plan's lines | `make synth` |
+| Cells, calibration side, sequencer and registers | 21,430 (capture 1,183, qualifier 1,258, lane sums 2,347, statistics 2,504, loop engine 10,449, monitors 1,387, sequencer 483, registers 1,819), each unit kept whole with its outputs buffered | under 10,000 | `make synth KEEP_UNITS=1` |
+| Cells of the calibration units against the plan's lines | capture 1,183 (700), qualifier 1,258 (800), lane sums 2,347 (1,800), statistics 2,504 (2,000), loop engine with monitors 11,836 (2,500), sequencer 483 (500), registers 1,819 (1,200) | the plan's lines | `make synth KEEP_UNITS=1` |
 | Cells, whole block | 51,720 | under 40,000 | `make synth` |
 | Cells, correction path and bank | 25,065 (lane 6,368, differentiator 9,760, skew product 7,184, input 572) and 4,221, together 29,286 | 30,000 together | `make synth` |
 | Worst setup slack at the slow corner | +193.1 ps (register to register, loop program state to the test flag) | 0 | `make synth` |
@@ -250,10 +250,10 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | The offset target is missed for -6 dBFS noise: -72.5 dBFS in the study (mean of updates 31 to 40) and -76.4 dBFS on the RTL after update 40, against -85 dBFS. | `make study` and `make sweep`. The lane means learn the noise's own content at k·fs/16; no blind estimator separates the two within 40 updates. |
 | Tones exactly on an odd multiple of fs/32 freeze the gain and skew loops. | The spread test fires within about 2e-7 fs of a multiple of fs/32, where every lane sees one value per update and first-order estimators drive the gains to their limits. Such tones lie inside the target range. |
 | The block is over its area budget: 51,720 cells against 40,000, of which the calibration side takes 22,433 against 10,000. | `make synth`, figures in the table above. The correction path and bank now meet their 30,000 share at 29,286, with whole-word carry-save trees of kept compressor modules. The statistics units, register block and sequencer were rebuilt for area, and only the sequencer reaches its line. The loop engine with its monitors (12,584 cells against a plan of 2,500) still carries its 78-bit datapath; the word-serial engine of at most 20 bits around the shared multiplier is not built. |
-| The register block comes to 1,861 cells against its budget of 1,200; the sequencer with the CRC meets its 500 at 486. | `make synth`. The function costs about 1,170 cells at the minimum (381 flops the specification requires at about 1.5 cells each, and a read tree over 596 source bits). 324 cells are buffers that the flow inserts between the configuration flops and the output bits they drive, and the wrapper's tie cell doubles the 52 byte clock gates (*Pecos-TIADC design description*, Host side). |
+| The register block comes to 1,819 cells against its budget of 1,200; the sequencer with the CRC comes to 483 against 500. | `make synth KEEP_UNITS=1`. The function costs about 1,170 cells at the minimum (381 flops the specification requires at about 1.5 cells each, and a read tree over 596 source bits). A unit counted kept still carries the buffers the mapper puts on its outputs, which the flat block does not have (*Pecos-TIADC design description*, Synthesis). |
 | Two oracle cases exceed the correction path's own -82 dBFS image share: every lane at ±1 ps in ++-- pairs at 0.40 fs gives -78.7 dBFS and alternating at 0.40 fs -81.4 dBFS, with ideal coefficients. | The differentiator works on the skewed stream, which leaves a second-order term, and its flatness error peaks at the band edge. Both stay under the -72 dBFS target. Listed in `dv/tests/known_issues.txt`. |
 | A legal period-4 pattern of gains, skews and ±31 LSB offsets leaves a -94.9 dBFS offset spur at fs/2 with host-loaded ideal coefficients, against the path's -95 dBFS share. | `make test` (oracle case `period4_offsets`, listed in `dv/tests/known_issues.txt`). The truncated gain rows lose 0 to 2.2 units of 2^-6 LSB depending on the lane's Booth digits, and the rounding of dr adds a bias that follows the lane's skew. The offset loop absorbs both in TRACK. |
-| The four statistics-side units are over their lines of the area plan: capture 1,288 against 700, qualifier 1,263 against 800, lane sums 2,390 against 1,800, statistics 2,561 against 2,000. | `make synth`. *Pecos-TIADC design description*, Area of the statistics side, counts what each function costs at the minimum: about 1,950 for the lane sums, 900 for the capture, 1,000 for the qualifier (209 of its flops are the registered tap that keeps STAT_M exact at n+8) and 1,600 for the statistics engine. No feature was dropped. |
+| The four statistics-side units are over their lines of the area plan: capture 1,183 against 700, qualifier 1,258 against 800, lane sums 2,347 against 1,800, statistics 2,504 against 2,000. | `make synth KEEP_UNITS=1`. *Pecos-TIADC design description*, Area of the statistics side, counts what each function costs at the minimum: about 1,950 for the lane sums, 800 for the capture, 1,000 for the qualifier (209 of its flops are the registered tap that keeps STAT_M exact at n+8) and 1,600 for the statistics engine. No feature was dropped. Listed in `dv/tests/known_issues.txt`. |
 | `tic_loop_program.sv` holds about 635 lines of logic. | Slightly over the house guideline of about 600; the update program is one state machine. |
 | The lane-mean assertion on committed gains and skews covers only loops that learned without a clamped lane. | After a clamp that follows the zero-sum step the lane mean may legitimately leave ±16 LSB, as the calibration algorithm allows. |
 | The area savings of the arithmetic depend on the flow keeping the bit cells and rows whole. | `syn/keep.tcl` marks `tic_full_adder`, `tic_majority`, `tic_csa` and `tic_booth_row` by name pattern after elaboration; without it the flow's final mapping would rebuild the chains as fast adders. |
