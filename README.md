@@ -144,9 +144,9 @@ Every figure below was measured in this tree with the make target named.
 | Planted faults, 52 rows | 46 killed, 5 proved equivalent by miters that the runner runs (M43, M48, M51, M62, M65; M48 and M62 under environment assumptions that the bound checkers assert in every test), 1 waived as equivalent (M13) | at most 2 waived | `make mutants`; M05 survived its former test `saturation 401` in the full run and was then killed alone by its new test `stats_clip 2401` with the same runner |
 | Cells, calibration side, sequencer and registers | 21,430 (capture 1,183, qualifier 1,258, lane sums 2,347, statistics 2,504, loop engine 10,449, monitors 1,387, sequencer 483, registers 1,819), each unit kept whole with its outputs buffered | under 10,000 | `make synth KEEP_UNITS=1` |
 | Cells of the calibration units against the plan's lines | capture 1,183 (700), qualifier 1,258 (800), lane sums 2,347 (1,800), statistics 2,504 (2,000), loop engine with monitors 11,836 (2,500), sequencer 483 (500), registers 1,819 (1,200) | the plan's lines | `make synth KEEP_UNITS=1` |
-| Cells, whole block | 51,720 | under 40,000 | `make synth` |
+| Cells, whole block | 48,752, only the arithmetic bit cells and rows kept (51,720 with every module kept) | under 40,000 | `make synth` |
 | Cells, correction path and bank | 25,065 (lane 6,368, differentiator 9,760, skew product 7,184, input 572) and 4,221, together 29,286 | 30,000 together | `make synth` |
-| Worst setup slack at the slow corner | +193.1 ps (register to register, loop program state to the test flag) | 0 | `make synth` |
+| Worst setup slack at the slow corner | +276.1 ps (+326.4 ps register to register) | 0 | `make synth` |
 | Calibration study, image spurs after 40 updates (mean of 31 to 40), tones | -74.0 to -55.6 dBFS | -72 dBFS | `make study` |
 | Calibration study, offset spurs after 40 updates, tones | -95.4 to -102.0 dBFS | -85 dBFS | `make study` |
 | Calibration study, -6 dBFS noise, image and offset, by first-order theory from the residual mismatch | -59.5 and -72.5 dBFS | -72 and -85 dBFS | `make study` |
@@ -249,7 +249,7 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | The image target is not met by the algorithm: -1 dBFS tones reach -74.0 to -55.6 dBFS after 40 updates (mean of updates 31 to 40) and -6 dBFS noise -59.5 dBFS, against -72 dBFS. | `make study`. Every sample of a window sees the same tone phase, so the lane powers and pair products of an update carry a term shaped like a gain or skew pattern. Estimators that cancel it are blind to two gain and skew combinations, and those that learn them must average it out; ideal averaging over 40 x 2^12 windows leaves -57.5 to -67.7 dBFS for tones and -61.8 dBFS for noise. Two attempts, the second with window-phase-cancelling estimators for gain and skew together (*Pecos-TIADC calibration algorithm*, Window-phase limit). |
 | The offset target is missed for -6 dBFS noise: -72.5 dBFS in the study (mean of updates 31 to 40) and -76.4 dBFS on the RTL after update 40, against -85 dBFS. | `make study` and `make sweep`. The lane means learn the noise's own content at k·fs/16; no blind estimator separates the two within 40 updates. |
 | Tones exactly on an odd multiple of fs/32 freeze the gain and skew loops. | The spread test fires within about 2e-7 fs of a multiple of fs/32, where every lane sees one value per update and first-order estimators drive the gains to their limits. Such tones lie inside the target range. |
-| The block is over its area budget: 51,720 cells against 40,000, of which the calibration side takes 22,433 against 10,000. | `make synth`, figures in the table above. The correction path and bank now meet their 30,000 share at 29,286, with whole-word carry-save trees of kept compressor modules. The statistics units, register block and sequencer were rebuilt for area, and only the sequencer reaches its line. The loop engine with its monitors (12,584 cells against a plan of 2,500) still carries its 78-bit datapath; the word-serial engine of at most 20 bits around the shared multiplier is not built. |
+| The block is over its area budget: 48,752 cells against 40,000, and the calibration side comes to 21,430 against 10,000 with its units kept. | `make synth` and `make synth KEEP_UNITS=1`, figures in the table above. Synthesis now keeps only the arithmetic bit cells and rows and flattens the rest, which took the block from 51,720 cells to 48,752. The correction path and bank met their 30,000 share at 29,286 with every module kept. Of the calibration units only the sequencer reaches its line. The loop engine with its monitors (11,836 cells against a plan of 2,500) still carries its 78-bit datapath; the word-serial engine of at most 20 bits around the shared multiplier is not built. |
 | The register block comes to 1,819 cells against its budget of 1,200; the sequencer with the CRC comes to 483 against 500. | `make synth KEEP_UNITS=1`. The function costs about 1,170 cells at the minimum (381 flops the specification requires at about 1.5 cells each, and a read tree over 596 source bits). A unit counted kept still carries the buffers the mapper puts on its outputs, which the flat block does not have (*Pecos-TIADC design description*, Synthesis). |
 | Two oracle cases exceed the correction path's own -82 dBFS image share: every lane at ±1 ps in ++-- pairs at 0.40 fs gives -78.7 dBFS and alternating at 0.40 fs -81.4 dBFS, with ideal coefficients. | The differentiator works on the skewed stream, which leaves a second-order term, and its flatness error peaks at the band edge. Both stay under the -72 dBFS target. Listed in `dv/tests/known_issues.txt`. |
 | A legal period-4 pattern of gains, skews and ±31 LSB offsets leaves a -94.9 dBFS offset spur at fs/2 with host-loaded ideal coefficients, against the path's -95 dBFS share. | `make test` (oracle case `period4_offsets`, listed in `dv/tests/known_issues.txt`). The truncated gain rows lose 0 to 2.2 units of 2^-6 LSB depending on the lane's Booth digits, and the rounding of dr adds a bias that follows the lane's skew. The offset loop absorbs both in TRACK. |
