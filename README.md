@@ -141,7 +141,7 @@ Every figure below was measured in this tree with the make target named.
 | Formal proofs: bank commit and active copy, frozen coefficients at the bank, APB completer, register writes and holds, interrupt registers, bounded APB wait, sequencer mode changes and exclusions, capture schedule, the loop step's vector sum | 8 of 8 property sets proved (k-induction at depth 4 to 6, or pdr), every cover reached, 3 min 44 s with `JOBS=2` | | `make formal` |
 | Layout of the whole block | not finished: the block as it stood before the area rework (68,562 cells) placed with its clock tree at +95.3 ps setup and +0.4 ps hold (worst of both corners); the run was stopped in global routing | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` (table below) |
 | Synthesized netlist from an unknown start: reset, register accesses, 400 words of the correction path | pass, every output known after reset | | `make gls` |
-| Planted faults, 52 rows | 46 killed, 5 proved equivalent by miters that the runner runs (M43, M48, M51, M62, M65; M48 and M62 under environment assumptions that the bound checkers assert in every test), 1 waived as equivalent (M13) | at most 2 waived | `make mutants`; M05 survived its former test `saturation 401` in the full run and was then killed alone by its new test `stats_clip 2401` with the same runner |
+| Planted faults, 52 rows | 46 killed, 5 proved equivalent by miters that the runner runs (M43, M48, M51, M62, M65; M48 and M62 under environment assumptions that the bound checkers assert in every test), 1 waived as equivalent (M13) | at most 2 waived | `make mutants`; M05 survived its former test `saturation 401` in the full run and was then killed alone by its new test `stats_clip 2401` with the same runner; M60, killed in that run, has since left the table because its line is gone |
 | Cells, calibration side, sequencer and registers | 21,430 (capture 1,183, qualifier 1,258, lane sums 2,347, statistics 2,504, loop engine 10,449, monitors 1,387, sequencer 483, registers 1,819), each unit kept whole with its outputs buffered | under 10,000 | `make synth KEEP_UNITS=1` |
 | Cells of the calibration units against the plan's lines | capture 1,183 (700), qualifier 1,258 (800), lane sums 2,347 (1,800), statistics 2,504 (2,000), loop engine with monitors 11,836 (2,500), sequencer 483 (500), registers 1,819 (1,200) | the plan's lines | `make synth KEEP_UNITS=1` |
 | Cells, whole block | 48,752, only the arithmetic bit cells and rows kept (51,720 with every module kept) | under 40,000 | `make synth` |
