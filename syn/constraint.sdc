@@ -17,8 +17,8 @@ set data_outputs [all_outputs]
 # has no such register and counts from the port.
 set reference [get_pins -quiet {u_datapath/u_input/valid*/CLK}]
 if {![llength $reference]} {
-  # The same flop in a flattened netlist
-  set reference [get_pins -quiet {u_datapath.u_input.valid*/CLK}]
+  # The same flop in a flat netlist, or with the units kept
+  set reference [get_pins -quiet {u_datapath.u_input.valid*/CLK u_datapath.u_input/valid*/CLK}]
 }
 if {[llength $reference]} {
   set reference_pin [list -reference_pin [lindex $reference 0]]
