@@ -542,3 +542,85 @@ low-frequency band.
        the lane mean at ±1 ps, and the step is capped per update.
      - ``loop_skew_walk``: 40 updates on a 0.02 fs tone, then a 0.13 fs tone
        that must converge within 40 updates as from a range-edge start
+
+Word-serial update arithmetic
+-----------------------------
+
+The update's arithmetic was rewritten for a 20-bit datapath, with every
+statistic class read through one leading-one shift into 15-bit mantissas
+(*Pecos-TIADC calibration algorithm*, Update arithmetic). A reviewer who had
+no part in it got the requirements, the algorithm document and the new
+arithmetic, and compared old and new forms in exact integers on statistics
+from a converter model of their own: -1 dBFS tones from 0.02 to 0.40 fs and
+-6 dBFS noise, range-edge and converged lane sets, W = 12 and 16. Every
+update test decided as before, offset and gain errors stayed within 1 to 4
+LSB of the old forms and skew errors within 2 % from 0.10 fs up. N5 was found
+by a test, not by the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - The skew prefix sums overflow 20 bits at low frequencies. At W = 12
+       with a 0.02 fs tone and range-edge lanes, ``t = 626,043``, and the
+       prefix sums saturate in 37 of 40 updates at 0.02 fs and 25 of 40 at
+       0.05 fs, so some lane errors above 64 flip their sign.
+     - high
+     - t, the prefix sums, pm and e are held in two words (40 bits), and
+       only n is saturated to 20 bits (±2^19, against ±2^23 before, far
+       beyond any physical error).
+     - Model self-test (random statistics against a second implementation);
+       loop unit bench, every update bit-exact; ``monitor_last_step``
+       (a step above 65,535); ``make sweep`` cases ``t0.02`` and ``t0.05``
+   * - N2
+     - The skew normaliser ``N = a ((a - b) >> 1)`` can be 0 for
+       DC_SHIFT of 11 or more, because a and b carry only 13 bits. With
+       DC_SHIFT 14 and a 0.002 fs tone, a = 6581 and b = 6580, and seven
+       lanes flip the sign of their error.
+     - medium
+     - DC_SHIFT values above 10 are reserved. Up to 10 the near-DC test
+       guarantees ``a - b >= 4`` whenever the skew loop learns. The
+       arithmetic stays bit-exactly specified for every value.
+     - Model self-test; ``loop_freeze +case=near_dc``; the loop unit bench
+       draws DC_SHIFT over its whole field
+   * - N3
+     - When the deviation shift d is 1 or more, the floors of dp and dr are
+       the same on every lane and add the same term to every pair
+       statistic, which the prefix sums turn into a ramp of up to about 6
+       skew LSB per update.
+     - low
+     - Accepted. d is 1 or more only while lane powers differ by more than
+       about 3 %, during pull-in, and every converged case has d = 0. The
+       ramp moved no image figure of the study.
+     - ``make study`` with both arithmetics (algorithm document, Update
+       arithmetic)
+   * - N4
+     - CRC walks of repeated snapshots hold the bank's read port, so a
+       phase of the update program that reads the bank can run past the end
+       of its slot. The longer commit delay also changes the figures other
+       sections quoted (a mode change held for up to 8,149 cycles,
+       WINDOW_COUNT holding N for 8,144 cycles).
+     - low
+     - The interface specification states how many walks each slot absorbs
+       and what happens beyond (a later phase starts late, fields are still
+       read in their named cycles, the commit waits for the program's end),
+       and the other figures are updated. The bound checker asserts that
+       every phase ends inside its slot.
+     - Loop unit bench line with several snapshot walks in one update;
+       ``snapshot_*`` tests
+   * - N5
+     - The concentration test's X, the mean square of the difference of
+       lanes 0 and 1, is a small difference of large lane powers. A tone on
+       5·fs/32 whose phase makes lanes 0 and 1 nearly equal has
+       ``X / 2^e = 0.95``, so X reads 0 in 15-bit mantissas while V reads
+       2, and the test freezes the offset loop where it must learn.
+     - medium
+     - X is read with three more bits than the class mantissas
+       (``ex = max(0, e - 3)``), which still fits 20 bits.
+     - ``loop_freeze +case=fs32``; model self-test case
