@@ -107,6 +107,7 @@ module tic_capture_equiv
       window_original.last == window_mutant.last &&
       u_original.captured_lanes == u_mutant.captured_lanes &&
       u_original.captured_guard == u_mutant.captured_guard &&
+      u_original.lane_pointer == u_mutant.lane_pointer &&
       clip_count_original == clip_count_mutant;
 
   assign same_gap = u_original.gap == u_mutant.gap;
