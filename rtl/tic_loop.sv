@@ -1,13 +1,13 @@
 // Loop engine: update tests, the three loops, commit and loop health
 //
-// An update starts in cycle n_last + 48, six cycles after the statistics
-// engine raises done, and tic_loop_program runs it over the lane RAM, the
-// lane sums and the active bank: sums and mantissas, the update tests, then
-// the offset, gain and skew loops in turn. A loop that learns sends its lane
-// errors through tic_loop_step into the shadow bank, and the fill pass here
-// then makes the vector sum zero over the shadow, while a frozen loop copies
-// its active values. The commit is requested for cycle n_last + 1024, and
-// tic_loop_status takes the update's results when it takes effect.
+// A word-serial engine runs each update. tic_loop_program steps through a
+// fixed program whose instructions drive one ALU (tic_loop_alu), the lane
+// RAM port, the bank ports and the shared multiplier of the statistics
+// engine. Every window product and lane sum is read as a 15-bit mantissa
+// through the class shift of its kind, found by a first pass over the lanes.
+// Values between passes stay in the ALU's word registers, are read again
+// from the lane RAM, or sit in the shadow bank for the zero-sum fill. The
+// results of an update are taken at the end of its commit cycle.
 
 module tic_loop
   import tic_pkg::*;
@@ -36,127 +36,103 @@ module tic_loop
     output logic starved_event
 );
 
-  // done rises in cycle n_last + 42 and the update starts in n_last + 48.
-  // The commit is due 976 cycles later, in n_last + 1024.
-  localparam int unsigned StartDelay = 6;
-  localparam int unsigned CommitDelay = 976;
-  localparam int unsigned CycleWidth = 10;
-  localparam int unsigned LaneCountWidth = LaneIdxWidth + 1;
-  localparam int unsigned CommitWindowCycles = SkewCommitDelay + 1;
-  localparam int unsigned MantLeadBias = MantPWidth - 1;
-  localparam int unsigned OffsetNormBias = LoopNormBias - 1;
-  localparam int unsigned GainNormBias = LoopNormBias - 15;
+  localparam int unsigned ClassInputWidth = PairSumWidth + 1;
   localparam int unsigned MeanShift = 4;
-  localparam int unsigned CorrectedWidth = OffsetWidth + 3;
 
-  // Configuration taken when the update starts
-  typedef struct packed {
-    logic [NumLoops-1:0] loop_enable;
-    step_cfg_t [NumLoops-1:0] step;
-    logic [NumLoops-1:0][15:0] step_max;
-    logic [23:0] power_floor;
-    logic [4:0] clip_shift;
-    logic [4:0] spread_shift;
-    logic [4:0] nyquist_shift;
-    logic [4:0] dc_shift;
-    logic [4:0] conc_shift;
-    logic [ThresholdWidth-1:0] conv_threshold;
-    logic [MonitorRunWidth-1:0] conv_count;
-    logic [ThresholdWidth-1:0] div_threshold;
-    logic [MonitorRunWidth-1:0] div_count;
-  } update_cfg_t;
-
-  loop_state_e state;
-  logic [LoopStageWidth-1:0] stage;
-  logic [LaneCountWidth-1:0] lane;
-  loop_e loop_sel;
+  // Program
+  loop_instr_t instr;
   logic start;
-  logic [2:0] ready_count;
-  logic [CycleWidth-1:0] update_cycle;
-  logic [1:0] window_cycle;
-  update_cfg_t cfg;
-  logic cfg_clk;
-  logic [4:0] log_windows;
+  logic running;
+  logic go;
+  logic [LaneIdxWidth-1:0] lane;
+  loop_e loop_sel;
+  logic [LoopCycleWidth-1:0] update_cycle;
 
-  // Test results and the update's outcome
-  logic second_ratio;
+  // ALU
+  logic [LoopAccWidth-1:0] operand;
+  logic [LoopAccWidth-1:0] acc;
+  logic [LoopAccWidth-1:0] result;
+  logic flag;
+  logic compare;
+  logic [4:0] bits;
+  logic [4:0] lead;
+  logic [LoopWordWidth-1:0] tmp;
+  logic [LoopWordWidth-1:0] reg_a;
+  logic [LoopWordWidth-1:0] reg_b;
+  logic [LoopWordWidth-1:0] reg_c;
+  logic [LoopWordWidth-1:0] reg_d;
+  logic [LoopWordWidth-1:0] reg_e;
+  logic [LoopWordWidth-1:0] reg_f;
+  logic [LoopWordWidth-1:0] power_total;
+  logic [LoopWordWidth-1:0] pair_total;
+  logic [LoopWordWidth-1:0] lane_total;
+
+  // Configuration, each group read in the cycle of its slot
+  logic [4:0] log_windows;
+  logic [NumLoops-1:0] loop_enable;
+  logic [23:0] power_floor;
+  logic [4:0] clip_shift;
+  logic [4:0] conc_shift;
+  logic [4:0] spread_shift;
+  logic [4:0] nyquist_shift;
+  logic [4:0] dc_shift;
+  step_cfg_t [NumLoops-1:0] loop_step;
+  logic [NumLoops-1:0][15:0] step_max;
+  logic [ThresholdWidth-1:0] conv_threshold;
+  logic [MonitorRunWidth-1:0] conv_count;
+  logic [ThresholdWidth-1:0] div_threshold;
+  logic [MonitorRunWidth-1:0] div_count;
+
+  // Update results
+  logic clipping;
   logic low_power;
+  logic offset_hit;
+  logic conc_hit;
+  logic spread_hit;
   logic nyquist;
   logic near_dc;
-  logic conc_hit;
-  logic offset_hit;
-  logic spread_hit;
-  logic clipping;
-  logic [ClipCountWidth-1:0] clip_limit;
-  logic [5:0] clip_position;
   reason_e [NumLoops-1:0] reason_next;
   reason_e [NumLoops-1:0] reason;
   logic [NumLoops-1:0] learn;
   logic [NumLoops-1:0] clamped;
   logic [NumLoops-1:0][StepWidth-1:0] largest;
-
-  // Normalisation amounts
-  logic [LoopShiftWidth-1:0] lead_power;
-  logic [4:0] mant_shift;
-  logic [LoopShiftWidth-1:0] lead_product;
-  logic [4:0] lead_count;
-
-  // Datapath
-  loop_calc_op_t op;
-  loop_shift_e shift_step;
-  logic [LoopShiftWidth-1:0] norm_position;
-  logic acc_negative;
-  logic hit;
-  logic [LoopShiftWidth-1:0] lead;
-  logic [LoopErrorWidth-1:0] error;
-  logic mac_issuing;
-  logic mac_last;
-  logic mac_pending;
-
-  // Step pipeline and fill pass
-  logic step_clear;
-  logic launch;
-  logic step_write;
-  logic [LaneIdxWidth-1:0] step_lane;
-  logic [CoefWidth-1:0] step_value;
   logic [VectorSumWidth-1:0] total;
-  logic [StepWidth-1:0] step_largest;
-  logic step_busy;
-  step_cfg_t step_loop;
+  logic [VectorSumWidth-1:0] fill_total;
+  logic fill_below;
+  logic [NumLoops-1:0] conv_next;
+  logic [NumLoops-1:0] div_next;
+  logic [NumLoops-1:0][MonitorRunWidth-1:0] conv_run;
+  logic [NumLoops-1:0][MonitorRunWidth-1:0] div_run;
+
+  // Read path
+  logic [ClassBitsWidth-1:0] class_p_bits;
+  logic [ClassBitsWidth-1:0] class_m_bits;
+  logic [ClassShiftWidth-1:0] class_p;
+  logic [ClassShiftWidth-1:0] class_m;
+  logic [LaneSumWidth-1:0] lane_sum_picked;
+  logic [ClassInputWidth-1:0] mant_input;
+  logic [ClassShiftWidth-1:0] mant_shift;
+  logic [ClassInputWidth-1:0] mant_shifted;
+  logic signed [MantWidth-1:0] mant;
+  logic [ClassInputWidth-1:0] class_input;
+  logic [ClassBitsWidth-1:0] class_bits;
+
+  logic [DitherWidth-1:0] lfsr;
+  logic commit_wait;
   logic [4:0] loop_shift;
-  logic [15:0] step_limit;
-  logic fill_valid;
-  logic [LaneIdxWidth-1:0] fill_lane;
-  logic [CoefWidth-1:0] fill_value;
-  logic signed [CorrectedWidth-1:0] corrected;
-  logic fill_below_rest;
-  logic fill_again;
-  logic [1:0] fill_pass;
-  logic signed [VectorSumWidth-1:0] pass_total;
-  logic signed [VectorSumWidth-1:0] repeat_total;
-  logic signed [VectorSumWidth-1:0] fill_total;
-  logic correct_carry;
-  logic [CoefWidth-1:0] fill_write;
+  logic [15:0] limit;
   logic signed [CoefWidth-1:0] range_low;
   logic signed [CoefWidth-1:0] range_high;
-  logic fill_end;
+  logic [MulWidth-1:0] mul_operand;
 
-  logic [LaneSumWidth-1:0] lane_sum_picked;
-
-  // Bank requests
-  logic rd_req;
-  logic rd_active;
-
-  // Status
-  logic commit_wait;
-
-  function automatic logic [4:0] leading_one(input logic [CountWidth-1:0] value);
-    logic [4:0] position;
-    position = '0;
-    for (int b = 0; b < CountWidth; b++) begin
-      if (value[b]) position = 5'(b);
+  // Sixteen steps of x^16 + x^14 + x^13 + x^11 + 1
+  function automatic logic [DitherWidth-1:0] dither_advance(input logic [DitherWidth-1:0] state);
+    logic [DitherWidth-1:0] next;
+    next = state;
+    for (int step = 0; step < DitherWidth; step++) begin
+      next = {next[DitherWidth-2:0], next[15] ^ next[13] ^ next[12] ^ next[10]};
     end
-    return position;
+    return next;
   endfunction
 
   // Shift of a loop: SHIFT_FINAL when GEAR_UPDATES is zero, else
@@ -171,274 +147,113 @@ module tic_loop
     return raised[4:0];
   endfunction
 
-  // Update start
-  assign start = state == LoopIdle && stat.done && ready_count == 3'(StartDelay) &&
-      !ctrl.soft_reset;
+  function automatic logic [ClassBitsWidth-1:0] bit_count(input logic [ClassInputWidth-1:0] value);
+    logic [ClassBitsWidth-1:0] count;
+    count = '0;
+    for (int b = 0; b < ClassInputWidth; b++) begin
+      if (value[b]) count = ClassBitsWidth'(b + 1);
+    end
+    return count;
+  endfunction
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || !stat.done || state != LoopIdle) ready_count <= '0;
-    else if (ready_count != 3'(StartDelay)) ready_count <= ready_count + 1'b1;
-  end
+  tic_loop_program u_program (
+      .clk(clk),
+      .rst_n(rst_n),
+      .soft_reset(ctrl.soft_reset),
+      .done(stat.done),
+      .rd_grant(seq.rd_grant),
+      .commit_take(seq.commit_take),
+      .flag(flag),
+      .no_leak(loop_step[loop_sel].leak_shift == '0),
+      .frozen(!learn[loop_sel]),
+      .clamped(clamped[loop_sel]),
+      .conc_complete(conc_blocks == ConcBlockWidth'(ConcAverageBlocks)),
+      .instr(instr),
+      .start(start),
+      .running(running),
+      .go(go),
+      .lane(lane),
+      .loop_sel(loop_sel),
+      .update_cycle(update_cycle),
+      .commit_req(seq.commit_req),
+      .busy(seq.update_busy)
+  );
 
+  // Configuration. LOG_WINDOWS is taken when an accumulation starts, every
+  // other field in the cycle of its slot.
   always_ff @(posedge clk) begin
     if (!rst_n) log_windows <= CalCfgReset.log_windows;
     else if (ctrl.acc_start) log_windows <= cal_cfg.log_windows;
   end
 
-  // The configuration loads only at a start, so it sits behind a clock gate
-  tic_clock_gate u_cfg_gate (
+  logic take_tests;
+  logic take_monitor;
+  logic [NumLoops-1:0] take_step;
+  logic tests_clk;
+  logic monitor_clk;
+  logic [NumLoops-1:0] step_clk;
+
+  assign take_tests = running && update_cycle == LoopCycleWidth'(SlotTests);
+  assign take_step[LoopOffset] = running && update_cycle == LoopCycleWidth'(SlotOffset);
+  assign take_step[LoopGain] = running && update_cycle == LoopCycleWidth'(SlotGain);
+  assign take_step[LoopSkew] = running && update_cycle == LoopCycleWidth'(SlotSkew);
+  assign take_monitor = running && update_cycle == LoopCycleWidth'(SlotMonitor);
+
+  tic_clock_gate u_tests_gate (
       .clk(clk),
-      .enable(start),
-      .gated_clk(cfg_clk)
+      .enable(take_tests),
+      .gated_clk(tests_clk)
   );
 
-  always_ff @(posedge cfg_clk) begin
-    cfg.loop_enable <= cal_cfg.loop_enable;
-    cfg.step <= cal_cfg.step;
-    cfg.step_max <= cal_cfg.step_max;
-    cfg.power_floor <= cal_cfg.power_floor;
-    cfg.clip_shift <= cal_cfg.clip_shift;
-    cfg.spread_shift <= cal_cfg.spread_shift;
-    cfg.nyquist_shift <= cal_cfg.nyquist_shift;
-    cfg.dc_shift <= cal_cfg.dc_shift;
-    cfg.conc_shift <= cal_cfg.conc_shift;
-    cfg.conv_threshold <= cal_cfg.conv_threshold;
-    cfg.conv_count <= cal_cfg.conv_count;
-    cfg.div_threshold <= cal_cfg.div_threshold;
-    cfg.div_count <= cal_cfg.div_count;
+  always_ff @(posedge tests_clk) begin
+    loop_enable <= cal_cfg.loop_enable;
+    power_floor <= cal_cfg.power_floor;
+    clip_shift <= cal_cfg.clip_shift;
+    conc_shift <= cal_cfg.conc_shift;
+    spread_shift <= cal_cfg.spread_shift;
+    nyquist_shift <= cal_cfg.nyquist_shift;
+    dc_shift <= cal_cfg.dc_shift;
   end
 
-  assign step_loop = cfg.step[loop_sel];
-  assign loop_shift = gear_shift(step_loop.shift_start, step_loop.shift_final,
-                                 step_loop.gear_updates, gear[loop_sel]);
+  for (genvar k = 0; k < NumLoops; k++) begin : g_step_cfg
+    tic_clock_gate u_step_gate (
+        .clk(clk),
+        .enable(take_step[k]),
+        .gated_clk(step_clk[k])
+    );
 
-  assign lead_count = leading_one(word_count);
+    step_cfg_t held_step;
+    logic [15:0] held_max;
 
-  // Normalisation: n = x >>> (lead(C) - 1), (lead(SP) - 15) or
-  // (lead(mP (mP - mR)) + E - 20). The datapath takes the amount biased by
-  // 20, so it is never negative.
-  always_comb begin
-    case (loop_sel)
-      LoopOffset: norm_position = LoopShiftWidth'(lead_count) + LoopShiftWidth'(OffsetNormBias);
-      LoopGain: norm_position = lead_power + LoopShiftWidth'(GainNormBias);
-      default: norm_position = lead_product + LoopShiftWidth'(mant_shift);
-    endcase
+    always_ff @(posedge step_clk[k]) begin
+      held_step <= cal_cfg.step[k];
+      held_max  <= cal_cfg.step_max[k];
+    end
+
+    assign loop_step[k] = held_step;
+    assign step_max[k]  = held_max;
   end
 
-  // Bank reads: active values for the offset test and the steps, the
-  // shadow or active copy in the fill pass
-  assign rd_req = (state == LoopOffsetTest && (stage == 5'd1 || stage == 5'd7)) ||
-      ((state == LoopOffsetSteps || state == LoopGainSteps) && stage == 5'd2) ||
-      (state == LoopSkewSteps && stage == 5'd0) || (state == LoopFill && !lane[LaneIdxWidth]);
-  assign rd_active = state != LoopFill || !learn[loop_sel];
-
-  // Program
-  tic_loop_program u_program (
+  tic_clock_gate u_monitor_gate (
       .clk(clk),
-      .rst_n(rst_n),
-      .soft_reset(ctrl.soft_reset),
-      .start(start),
-      .log_windows(log_windows),
-      .spread_shift(cfg.spread_shift),
-      .nyquist_shift(cfg.nyquist_shift),
-      .dc_shift(cfg.dc_shift),
-      .conc_shift(cfg.conc_shift),
-      .conc_complete(conc_blocks == ConcBlockWidth'(ConcAverageBlocks)),
-      .second_ratio(second_ratio),
-      .offset_learns(reason_next[LoopOffset] == ReasonLearned),
-      .gain_learns(learn[LoopGain]),
-      .skew_learns(learn[LoopSkew]),
-      .mant_shift(mant_shift),
-      .mac_issuing(mac_issuing),
-      .mac_last(mac_last),
-      .mac_pending(mac_pending),
-      .step_busy(step_busy),
-      .fill_valid(fill_valid),
-      .fill_again(fill_again),
-      .rd_grant(seq.rd_grant),
-      .commit_take(seq.commit_take),
-      .window_done(window_cycle == 2'(CommitWindowCycles - 1)),
-      .state(state),
-      .stage(stage),
-      .lane(lane),
-      .loop_sel(loop_sel),
-      .op(op),
-      .shift_step(shift_step),
-      .ram_req(stat.ram_req),
-      .ram_lane(stat.ram_lane),
-      .launch(launch),
-      .fill_end(fill_end)
+      .enable(take_monitor),
+      .gated_clk(monitor_clk)
   );
 
-  // Cycle count of the update and of the commit window
-  always_ff @(posedge clk) begin
-    if (!rst_n) update_cycle <= '0;
-    else if (start) update_cycle <= CycleWidth'(1);
-    else if (state != LoopIdle && update_cycle != '1) update_cycle <= update_cycle + 1'b1;
+  always_ff @(posedge monitor_clk) begin
+    conv_threshold <= cal_cfg.conv_threshold;
+    conv_count <= cal_cfg.conv_count;
+    div_threshold <= cal_cfg.div_threshold;
+    div_count <= cal_cfg.div_count;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || state != LoopCommitWindow) window_cycle <= '0;
-    else window_cycle <= window_cycle + 1'b1;
-  end
+  // Loop settings. The skew loop's limit halves with every gear, which
+  // keeps a converged set from walking on the noisy skew statistic near DC.
+  assign loop_shift = gear_shift(loop_step[loop_sel].shift_start, loop_step[loop_sel].shift_final,
+                                 loop_step[loop_sel].gear_updates, gear[loop_sel]);
+  assign limit = loop_sel == LoopSkew ? step_max[LoopSkew] >> gear[LoopSkew] : step_max[loop_sel];
 
-  // Mantissa shift and leading ones, taken from ACC
-  always_ff @(posedge clk) begin
-    if (state == LoopMantissa && stage == 5'd1) begin
-      lead_power <= lead;
-      mant_shift <= lead > LoopShiftWidth'(MantLeadBias) ?
-          5'(lead - LoopShiftWidth'(MantLeadBias)) : '0;
-    end
-    if (state == LoopSkewPrepare && stage == 5'd5) lead_product <= lead;
-  end
-
-  // Test flags
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      second_ratio <= 1'b0;
-      low_power <= 1'b0;
-      nyquist <= 1'b0;
-      near_dc <= 1'b0;
-      conc_hit <= 1'b0;
-      offset_hit <= 1'b0;
-      spread_hit <= 1'b0;
-    end else begin
-      if (state == LoopPowerTest && stage == 5'd3) low_power <= acc_negative;
-      if (state == LoopRatioTest && stage == 5'd5) begin
-        second_ratio <= 1'b1;
-        if (second_ratio) near_dc <= acc_negative;
-        else nyquist <= acc_negative;
-      end
-      if (state == LoopConcTest && stage == 5'd13) conc_hit <= acc_negative;
-      if (state == LoopOffsetTest && (stage == 5'd7 || stage == 5'd11) && lane != '0) begin
-        offset_hit <= offset_hit || hit;
-      end
-      if (state == LoopSpreadTest && (stage == 5'd4 || stage == 5'd7 || stage == 5'd10) &&
-          (lane != '0 || stage != 5'd4)) begin
-        spread_hit <= spread_hit || hit;
-      end
-    end
-  end
-
-  // Reasons, first in the order of the tests
-  // CL > (2^W >> CLIP_SHIFT), with the limit a single one at W - CLIP_SHIFT
-  // or zero
-  assign clip_position = {1'b0, log_windows} - {1'b0, cfg.clip_shift};
-
-  always_comb begin
-    clip_limit = '0;
-    for (int b = 0; b < ClipCountWidth; b++) begin
-      clip_limit[b] = clip_position == 6'(b);
-    end
-  end
-
-  tic_carry_chain #(
-      .Width(ClipCountWidth)
-  ) u_clip_test (
-      .a(clip_count),
-      .b(~clip_limit),
-      .carry_in(1'b0),
-      .carry_out(clipping)
-  );
-
-  always_comb begin
-    for (int k = 0; k < NumLoops; k++) reason_next[k] = ReasonLearned;
-
-    if (!cfg.loop_enable[LoopOffset]) reason_next[LoopOffset] = ReasonDisabled;
-    else if (clipping) reason_next[LoopOffset] = ReasonClipping;
-    else if (offset_hit || conc_hit) reason_next[LoopOffset] = ReasonOffsetTone;
-
-    if (!cfg.loop_enable[LoopGain]) reason_next[LoopGain] = ReasonDisabled;
-    else if (clipping) reason_next[LoopGain] = ReasonClipping;
-    else if (low_power) reason_next[LoopGain] = ReasonLowPower;
-    else if (spread_hit) reason_next[LoopGain] = ReasonSpread;
-
-    if (!cfg.loop_enable[LoopSkew]) reason_next[LoopSkew] = ReasonDisabled;
-    else if (clipping) reason_next[LoopSkew] = ReasonClipping;
-    else if (low_power) reason_next[LoopSkew] = ReasonLowPower;
-    else if (spread_hit) reason_next[LoopSkew] = ReasonSpread;
-    else if (nyquist) reason_next[LoopSkew] = ReasonNyquist;
-    else if (near_dc) reason_next[LoopSkew] = ReasonNearDc;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int k = 0; k < NumLoops; k++) reason[k] <= ReasonLearned;
-      learn <= '0;
-    end else if (state == LoopDecide) begin
-      reason <= reason_next;
-      for (int k = 0; k < NumLoops; k++) learn[k] <= reason_next[k] == ReasonLearned;
-    end
-  end
-
-  // Lane sum of the current lane, decoded one-hot and ORed
-  always_comb begin
-    lane_sum_picked = '0;
-    for (int l = 0; l < NumLanes; l++) begin
-      lane_sum_picked |= {LaneSumWidth{lane[LaneIdxWidth-1:0] == LaneIdxWidth'(l)}} & lane_sum[l];
-    end
-  end
-
-  // Datapath
-  tic_loop_calc u_calc (
-      .clk(clk),
-      .rst_n(rst_n),
-      .soft_reset(ctrl.soft_reset),
-      .op(op),
-      .shift_step(shift_step),
-      .norm_position(norm_position),
-      .ram_rdata(stat.ram_rdata),
-      .coef(seq.rd_data),
-      .lane_sum(lane_sum_picked),
-      .conc_sum(conc_sum),
-      .conc_square(conc_square),
-      .word_count(word_count),
-      .power_floor(cfg.power_floor),
-      .mul_valid(stat.mul_valid),
-      .mul_a(stat.mul_a),
-      .mul_b(stat.mul_b),
-      .mul_product(stat.mul_product),
-      .acc_negative(acc_negative),
-      .hit(hit),
-      .lead(lead),
-      .error(error),
-      .mac_issuing(mac_issuing),
-      .mac_last(mac_last),
-      .mac_pending(mac_pending)
-  );
-
-  assign stat.ram_we = 1'b0;
-  assign stat.ram_wdata = '0;
-
-  // Steps. The skew loop's limit halves with every gear, which keeps a
-  // converged set from walking on the noisy skew statistic near DC.
-  assign step_clear = start || fill_end;
-  assign step_limit = loop_sel == LoopSkew ? cfg.step_max[LoopSkew] >> gear[LoopSkew] :
-      cfg.step_max[loop_sel];
-
-  tic_loop_step u_step (
-      .clk(clk),
-      .rst_n(rst_n),
-      .soft_reset(ctrl.soft_reset),
-      .clear(step_clear),
-      .shift(loop_shift),
-      .step_max(step_limit),
-      .leak_shift(step_loop.leak_shift),
-      .offset_range(loop_sel == LoopOffset),
-      .skew_range(loop_sel == LoopSkew),
-      .launch(launch),
-      .lane(lane[LaneIdxWidth-1:0]),
-      .error(error),
-      .coef(seq.rd_data),
-      .write(step_write),
-      .write_lane(step_lane),
-      .write_value(step_value),
-      .total(total),
-      .largest(step_largest),
-      .busy(step_busy)
-  );
-
-  // Fill pass: read in one cycle, write in the next
+  // Coefficient range of each loop
   always_comb begin
     case (loop_sel)
       LoopOffset: begin
@@ -456,92 +271,252 @@ module tic_loop
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.soft_reset) fill_valid <= 1'b0;
-    else fill_valid <= state == LoopFill && rd_req && seq.rd_grant;
-  end
-
-  always_ff @(posedge clk) begin
-    fill_lane  <= lane[LaneIdxWidth-1:0];
-    fill_value <= seq.rd_data;
-  end
-
-  // Up to three passes. The first takes T from the step pipeline, and each
-  // later one the sum of the values the pass before wrote.
-  always_ff @(posedge clk) begin
-    if (!rst_n || start || fill_end) pass_total <= '0;
-    else if (fill_valid && learn[loop_sel]) begin
-      pass_total <= pass_total + VectorSumWidth'(signed'(fill_write));
+  // Read path: class shifts and mantissas
+  always_comb begin
+    lane_sum_picked = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      lane_sum_picked |= {LaneSumWidth{lane == LaneIdxWidth'(l)}} & lane_sum[l];
     end
   end
 
-  assign fill_again = learn[loop_sel] && fill_pass != 2'(ZeroSumPasses - 1) && pass_total != '0;
+  always_comb begin
+    if (instr.act == ActClassM) begin
+      class_input = ClassInputWidth'(lane_sum_picked ^ {LaneSumWidth{lane_sum_picked[LaneSumWidth-1]}});
+    end else begin
+      class_input = ClassInputWidth'(stat.ram_rdata.power) |
+          ClassInputWidth'(stat.ram_rdata.pair ^ {PairSumWidth{stat.ram_rdata.pair[PairSumWidth-1]}});
+    end
+  end
+
+  assign class_bits = bit_count(class_input);
+  assign class_p = class_p_bits > ClassBitsWidth'(ClassKeepBits) ?
+      ClassShiftWidth'(class_p_bits - ClassBitsWidth'(ClassKeepBits)) : '0;
+  assign class_m = class_m_bits > ClassBitsWidth'(ClassKeepBits) ?
+      ClassShiftWidth'(class_m_bits - ClassBitsWidth'(ClassKeepBits)) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      fill_pass <= '0;
-      repeat_total <= '0;
-    end else if (fill_end) begin
-      fill_pass <= fill_again ? fill_pass + 1'b1 : '0;
-      repeat_total <= pass_total;
+      class_p_bits <= '0;
+      class_m_bits <= '0;
+    end else if (go && instr.act == ActClassP && class_bits > class_p_bits) begin
+      class_p_bits <= class_bits;
+    end else if (go && instr.act == ActClassM && class_bits > class_m_bits) begin
+      class_m_bits <= class_bits;
     end
   end
 
-  assign fill_total = fill_pass == '0 ? total : repeat_total;
+  always_comb begin
+    case (instr.src)
+      SrcMantP, SrcMantP16: mant_input = ClassInputWidth'(stat.ram_rdata.power);
+      SrcMantR, SrcMantR16: mant_input = ClassInputWidth'(signed'(stat.ram_rdata.pair));
+      default: mant_input = ClassInputWidth'(signed'(lane_sum_picked));
+    endcase
+  end
+
+  assign mant_shift = instr.src == SrcMantM || instr.src == SrcMantM16 ? class_m : class_p;
+  assign mant_shifted = signed'(mant_input) >>> mant_shift;
+  assign mant = mant_shifted[MantWidth-1:0];
+
+  // Operand
+  always_comb begin
+    operand = '0;
+    case (instr.src)
+      SrcImm: operand = LoopAccWidth'(signed'(instr.imm));
+      SrcAcc: operand = acc;
+      SrcTmp: operand = LoopAccWidth'(signed'(tmp));
+      SrcRegA: operand = LoopAccWidth'(signed'(reg_a));
+      SrcRegB: operand = LoopAccWidth'(signed'(reg_b));
+      SrcRegC: operand = LoopAccWidth'(signed'(reg_c));
+      SrcRegD: operand = LoopAccWidth'(signed'(reg_d));
+      SrcRegE: operand = LoopAccWidth'(signed'(reg_e));
+      SrcRegF: operand = LoopAccWidth'(signed'(reg_f));
+      SrcPowerSum: operand = LoopAccWidth'(signed'(power_total));
+      SrcPairSum: operand = LoopAccWidth'(signed'(pair_total));
+      SrcLaneSum: operand = LoopAccWidth'(signed'(lane_total));
+      SrcMantP, SrcMantR, SrcMantM: operand = LoopAccWidth'(mant);
+      SrcMantP16, SrcMantR16, SrcMantM16: operand = LoopAccWidth'(mant) <<< MantScaleShift;
+      SrcProduct: operand = LoopAccWidth'(signed'(stat.mul_product));
+      SrcCoef: operand = LoopAccWidth'(signed'(seq.rd_data));
+      SrcCount: operand = LoopAccWidth'(word_count);
+      SrcClip: operand = LoopAccWidth'(clip_count);
+      SrcClipLimit: operand = LoopAccWidth'((ClipCountWidth + 1)'(1) << log_windows) >> clip_shift;
+      SrcConcSquare: operand = LoopAccWidth'(conc_square[ConcSquareWidth-1:ConcMomentShift]);
+      SrcConcSum: operand = LoopAccWidth'(signed'(conc_sum[ConcSumWidth-1:ConcMomentShift]));
+      SrcBits: operand = LoopAccWidth'(bits);
+      SrcLead: operand = LoopAccWidth'(lead);
+      SrcClassP: operand = LoopAccWidth'(class_p);
+      SrcClassM: operand = LoopAccWidth'(class_m);
+      SrcLogWindows: operand = LoopAccWidth'(log_windows);
+      SrcFloor: operand = LoopAccWidth'(power_floor);
+      SrcConcShift: operand = LoopAccWidth'(conc_shift);
+      SrcSpreadShift: operand = LoopAccWidth'(spread_shift);
+      SrcNyquistShift: operand = LoopAccWidth'(nyquist_shift);
+      SrcDcShift: operand = LoopAccWidth'(dc_shift);
+      SrcLoopShift: operand = LoopAccWidth'(loop_shift);
+      SrcLeakShift: operand = LoopAccWidth'(loop_step[loop_sel].leak_shift);
+      SrcLimit: operand = LoopAccWidth'(limit);
+      SrcRangeLow: operand = LoopAccWidth'(range_low);
+      SrcRangeHigh: operand = LoopAccWidth'(range_high);
+      SrcTotal: operand = LoopAccWidth'(signed'(total));
+      SrcFillMean: operand = LoopAccWidth'(signed'(fill_total[VectorSumWidth-1:MeanShift]));
+      SrcLargest: operand = LoopAccWidth'(largest[loop_sel]);
+      SrcConvThreshold: operand = LoopAccWidth'(conv_threshold);
+      SrcDivThreshold: operand = LoopAccWidth'(div_threshold);
+      SrcConvCount: operand = LoopAccWidth'(conv_count);
+      SrcDivCount: operand = LoopAccWidth'(div_count);
+      SrcConvRun: operand = LoopAccWidth'(conv_run[loop_sel]);
+      SrcDivRun: operand = LoopAccWidth'(div_run[loop_sel]);
+      default: operand = '0;
+    endcase
+  end
 
   // v[l] - m - ((l - r) mod 16 < rest), with m = T >>> 4, rest = T mod 16
   // and r the update count mod 16
-  assign fill_below_rest = fill_lane - update_count[LaneIdxWidth-1:0] <
-      fill_total[MeanShift-1:0];
+  assign fill_below = lane - update_count[LaneIdxWidth-1:0] < fill_total[MeanShift-1:0];
 
-  tic_ripple_add #(
-      .Width(CorrectedWidth)
-  ) u_correct (
-      .a(CorrectedWidth'(signed'(fill_value))),
-      .b(~CorrectedWidth'(signed'(fill_total[VectorSumWidth-1:MeanShift]))),
-      .carry_in(!fill_below_rest),
-      .sum(corrected),
-      .carry_out(correct_carry)
+  tic_loop_alu u_alu (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(start),
+      .go(go),
+      .alu(instr.alu),
+      .neg(instr.neg),
+      .cin(instr.cin),
+      .dst(instr.dst),
+      .operand(operand),
+      .dither(lfsr),
+      .fill_below(fill_below),
+      .acc(acc),
+      .result(result),
+      .flag(flag),
+      .bits(bits),
+      .lead(lead),
+      .tmp(tmp),
+      .reg_a(reg_a),
+      .reg_b(reg_b),
+      .reg_c(reg_c),
+      .reg_d(reg_d),
+      .reg_e(reg_e),
+      .reg_f(reg_f),
+      .power_total(power_total),
+      .pair_total(pair_total),
+      .lane_total(lane_total),
+      .compare(compare)
   );
 
-  always_comb begin
-    fill_write = fill_value;
-    if (learn[loop_sel]) begin
-      if (corrected < CorrectedWidth'(range_low)) fill_write = range_low;
-      else if (corrected > CorrectedWidth'(range_high)) fill_write = range_high;
-      else fill_write = CoefWidth'(corrected);
+  // Dither, stepped only for the lanes of a loop that learns
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.soft_reset) lfsr <= DitherSeed;
+    else if (go && instr.dither) lfsr <= dither_advance(lfsr);
+  end
+
+  // Test flags and reasons, first in the order of the tests
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      clipping <= 1'b0;
+      low_power <= 1'b0;
+      offset_hit <= 1'b0;
+      conc_hit <= 1'b0;
+      spread_hit <= 1'b0;
+      nyquist <= 1'b0;
+      near_dc <= 1'b0;
+    end else if (go && compare) begin
+      case (instr.test)
+        TestClip: clipping <= 1'b1;
+        TestPower: low_power <= 1'b1;
+        TestOffset: offset_hit <= 1'b1;
+        TestConc: conc_hit <= 1'b1;
+        TestSpread: spread_hit <= 1'b1;
+        TestNyquist: nyquist <= 1'b1;
+        TestDc: near_dc <= 1'b1;
+        default: ;
+      endcase
     end
   end
 
-  // Outcome of each loop, kept for the commit
+  always_comb begin
+    for (int k = 0; k < NumLoops; k++) reason_next[k] = ReasonLearned;
+
+    if (!loop_enable[LoopOffset]) reason_next[LoopOffset] = ReasonDisabled;
+    else if (clipping) reason_next[LoopOffset] = ReasonClipping;
+    else if (offset_hit || conc_hit) reason_next[LoopOffset] = ReasonOffsetTone;
+
+    if (!loop_enable[LoopGain]) reason_next[LoopGain] = ReasonDisabled;
+    else if (clipping) reason_next[LoopGain] = ReasonClipping;
+    else if (low_power) reason_next[LoopGain] = ReasonLowPower;
+    else if (spread_hit) reason_next[LoopGain] = ReasonSpread;
+
+    if (!loop_enable[LoopSkew]) reason_next[LoopSkew] = ReasonDisabled;
+    else if (clipping) reason_next[LoopSkew] = ReasonClipping;
+    else if (low_power) reason_next[LoopSkew] = ReasonLowPower;
+    else if (spread_hit) reason_next[LoopSkew] = ReasonSpread;
+    else if (nyquist) reason_next[LoopSkew] = ReasonNyquist;
+    else if (near_dc) reason_next[LoopSkew] = ReasonNearDc;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      for (int k = 0; k < NumLoops; k++) reason[k] <= ReasonLearned;
+      learn <= '0;
+    end else if (go && instr.act == ActDecide) begin
+      reason <= reason_next;
+      for (int k = 0; k < NumLoops; k++) learn[k] <= reason_next[k] == ReasonLearned;
+    end
+  end
+
+  // Vector sum, largest step and CLAMPED of each loop
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       clamped <= '0;
       largest <= '0;
-    end else begin
-      if (fill_end && fill_again) begin
+      total <= '0;
+      fill_total <= '0;
+      conv_next <= '0;
+      div_next <= '0;
+    end else if (go) begin
+      if (instr.dst == DstLargest) largest[loop_sel] <= result[StepWidth-1:0];
+      if (instr.dst == DstTotal) total <= result[VectorSumWidth-1:0];
+      if (instr.dst == DstConvNext) conv_next[loop_sel] <= !flag;
+      if (instr.dst == DstDivNext) div_next[loop_sel] <= !flag;
+      if (instr.act == ActSetLoop) total <= '0;
+      if (instr.act == ActFillStart) begin
+        fill_total <= total;
+        total <= '0;
         clamped[loop_sel] <= 1'b0;
-      end else if (fill_valid && learn[loop_sel] &&
-          (fill_write == range_low || fill_write == range_high)) begin
-        clamped[loop_sel] <= 1'b1;
       end
-      if (fill_end && fill_pass == '0) largest[loop_sel] <= step_largest;
+      if (instr.act == ActMarkClamped && !flag) clamped[loop_sel] <= 1'b1;
     end
   end
 
+  // Lane RAM and multiplier
+  always_comb begin
+    case (instr.mul_src)
+      MulTmp: mul_operand = tmp[MulWidth-1:0];
+      MulLaneSum: mul_operand = lane_total[MulWidth-1:0];
+      MulImm: mul_operand = instr.imm[MulWidth-1:0];
+      default: mul_operand = acc[MulWidth-1:0];
+    endcase
+  end
+
+  assign stat.ram_req = running && instr.ram;
+  assign stat.ram_we = 1'b0;
+  assign stat.ram_lane = instr.ram_next ? lane + 1'b1 : lane;
+  assign stat.ram_wdata = '0;
+  assign stat.mul_valid = go && instr.mul;
+  assign stat.mul_a = mul_operand;
+  assign stat.mul_b = instr.mul_b ? reg_b[MulWidth-1:0] : reg_a[MulWidth-1:0];
+
   // Bank ports
-  assign seq.rd_req = rd_req;
-  assign seq.rd_active = rd_active;
+  assign seq.rd_req = running && instr.coef;
+  assign seq.rd_active = !instr.shadow;
   assign seq.rd_kind = coef_kind_e'(loop_sel);
-  assign seq.rd_lane = lane[LaneIdxWidth-1:0];
-  assign seq.wr_en = step_write || fill_valid;
+  assign seq.rd_lane = lane;
+  assign seq.wr_en = go && instr.write;
   assign seq.wr_kind = coef_kind_e'(loop_sel);
-  assign seq.wr_lane = step_write ? step_lane : fill_lane;
-  assign seq.wr_data = step_write ? step_value : fill_write;
+  assign seq.wr_lane = lane;
+  assign seq.wr_data = acc[CoefWidth-1:0];
 
   // Commit and mode hold
-  assign seq.commit_req = state == LoopCommit && update_cycle >= CycleWidth'(CommitDelay);
-  assign seq.update_busy = start || state != LoopIdle;
   assign seq.mode_hold = seq.update_busy;
   assign commit_wait = seq.commit_req && !seq.commit_take;
   assign update_done_event = seq.commit_req && seq.commit_take;
@@ -556,15 +531,17 @@ module tic_loop
       .soft_reset(ctrl.soft_reset),
       .track(ctrl.track),
       .acc_start(ctrl.acc_start),
+      .run_loop(loop_sel),
+      .conv_write(go && instr.dst == DstConvRun),
+      .div_write(go && instr.dst == DstDivRun),
+      .run_value(result[MonitorRunWidth-1:0]),
       .update_done(update_done_event),
       .learn(learn),
-      .clamped(clamped),
-      .largest(largest),
-      .conv_threshold(cfg.conv_threshold),
-      .conv_count(cfg.conv_count),
-      .div_threshold(cfg.div_threshold),
-      .div_count(cfg.div_count),
+      .conv_next(conv_next),
+      .div_next(div_next),
       .starve_limit(cal_cfg.starve_limit),
+      .conv_run(conv_run),
+      .div_run(div_run),
       .converged(converged),
       .diverged(diverged),
       .converged_event(converged_event),
@@ -587,7 +564,7 @@ module tic_loop
       .largest(largest),
       .converged(converged),
       .diverged(diverged),
-      .step(cfg.step),
+      .step(loop_step),
       .restore_step(cal_cfg.step),
       .health(health),
       .gear(gear),
@@ -597,7 +574,9 @@ module tic_loop
   // The window engine is idle while done is high and the host comes last,
   // so every lane RAM read of the loop is granted in its cycle
   logic unused_inputs;
-  assign unused_inputs = ^{stat.ram_gnt, correct_carry, cal_cfg.log_windows, cal_cfg.qual_level,
-                           cal_cfg.agc_holdoff, cal_cfg.rx_holdoff};
+  assign unused_inputs = ^{stat.ram_gnt, cal_cfg.log_windows, cal_cfg.qual_level,
+                           cal_cfg.agc_holdoff, cal_cfg.rx_holdoff, acc[LoopAccWidth-1:CoefWidth],
+                           result[LoopAccWidth-1:StepWidth], instr, mant_shifted,
+                           conc_sum[ConcMomentShift-1:0], conc_square[ConcMomentShift-1:0]};
 
 endmodule

@@ -1,10 +1,11 @@
-// Convergence and divergence monitors per loop, and the starvation counter
+// Convergence and divergence flags per loop, and the starvation counter
 //
-// Each monitor is a saturating run counter of learned updates and a flag
-// that is recomputed only when its loop learned, in the commit cycle of the
-// update. A rising flag raises its interrupt event in the same cycle. The
-// starvation counter counts TRACK cycles in blocks of 1024 and restarts at
-// every accumulation start.
+// The loop program compares each learned update's largest step with the
+// thresholds on its own ALU and writes the run counters here. It also leaves
+// the flags' next values, which are taken, like every other result of the
+// update, at the end of the commit cycle. A rising flag raises its interrupt
+// event in the same cycle. The starvation counter counts TRACK cycles in
+// blocks of 1024 and restarts at every accumulation start.
 
 module tic_monitor
   import tic_pkg::*;
@@ -15,19 +16,21 @@ module tic_monitor
     input logic track,
     input logic acc_start,
 
+    // Run counters, written by the loop program
+    input loop_e run_loop,
+    input logic conv_write,
+    input logic div_write,
+    input logic [MonitorRunWidth-1:0] run_value,
+
     // Update results in the commit cycle
     input logic update_done,
     input logic [NumLoops-1:0] learn,
-    input logic [NumLoops-1:0] clamped,
-    input logic [NumLoops-1:0][StepWidth-1:0] largest,
-
-    // Thresholds taken at the start of the update
-    input logic [ThresholdWidth-1:0] conv_threshold,
-    input logic [MonitorRunWidth-1:0] conv_count,
-    input logic [ThresholdWidth-1:0] div_threshold,
-    input logic [MonitorRunWidth-1:0] div_count,
+    input logic [NumLoops-1:0] conv_next,
+    input logic [NumLoops-1:0] div_next,
     input logic [StarveLimitWidth-1:0] starve_limit,
 
+    output logic [NumLoops-1:0][MonitorRunWidth-1:0] conv_run,
+    output logic [NumLoops-1:0][MonitorRunWidth-1:0] div_run,
     output logic [NumLoops-1:0] converged,
     output logic [NumLoops-1:0] diverged,
     output logic [NumLoops-1:0] converged_event,
@@ -37,36 +40,13 @@ module tic_monitor
 
   localparam int unsigned BlockWidth = 10;
 
-  logic [NumLoops-1:0][MonitorRunWidth-1:0] conv_run;
-  logic [NumLoops-1:0][MonitorRunWidth-1:0] div_run;
-  logic [NumLoops-1:0][MonitorRunWidth-1:0] conv_run_next;
-  logic [NumLoops-1:0][MonitorRunWidth-1:0] div_run_next;
-  logic [NumLoops-1:0] conv_flag_next;
-  logic [NumLoops-1:0] div_flag_next;
   logic [NumLoops-1:0] take;
 
-  // Run counters and flags
   always_comb begin
     for (int k = 0; k < NumLoops; k++) begin
       take[k] = update_done && learn[k];
-
-      if (largest[k] < StepWidth'(conv_threshold)) begin
-        conv_run_next[k] = conv_run[k] == '1 ? conv_run[k] : conv_run[k] + 1'b1;
-      end else begin
-        conv_run_next[k] = '0;
-      end
-
-      if (largest[k] > StepWidth'(div_threshold) || clamped[k]) begin
-        div_run_next[k] = div_run[k] == '1 ? div_run[k] : div_run[k] + 1'b1;
-      end else begin
-        div_run_next[k] = '0;
-      end
-
-      conv_flag_next[k] = conv_run_next[k] >= conv_count;
-      div_flag_next[k]  = div_run_next[k] >= div_count;
-
-      converged_event[k] = take[k] && conv_flag_next[k] && !converged[k];
-      diverged_event[k] = take[k] && div_flag_next[k] && !diverged[k];
+      converged_event[k] = take[k] && conv_next[k] && !converged[k];
+      diverged_event[k] = take[k] && div_next[k] && !diverged[k];
     end
   end
 
@@ -77,12 +57,12 @@ module tic_monitor
       converged <= '0;
       diverged  <= '0;
     end else begin
+      if (conv_write) conv_run[run_loop] <= run_value;
+      if (div_write) div_run[run_loop] <= run_value;
       for (int k = 0; k < NumLoops; k++) begin
         if (take[k]) begin
-          conv_run[k]  <= conv_run_next[k];
-          div_run[k]   <= div_run_next[k];
-          converged[k] <= conv_flag_next[k];
-          diverged[k]  <= div_flag_next[k];
+          converged[k] <= conv_next[k];
+          diverged[k]  <= div_next[k];
         end
       end
     end

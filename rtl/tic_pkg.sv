@@ -129,20 +129,20 @@ package tic_pkg;
   localparam int unsigned ProductWidth = 2 * MulWidth;
   localparam int unsigned WindowProducts = 2 * NumLanes;
 
-  // Loop engine. The accumulator holds the skew loop's prefix sums (below
-  // 2^76), Y and TMP hold the wide multiplier operands and test limits.
-  localparam int unsigned LoopAccWidth = 78;
-  localparam int unsigned LoopYWidth = 53;
-  localparam int unsigned LoopTmpWidth = 50;
-  localparam int unsigned LoopShiftWidth = 7;
-  localparam int unsigned LimbWidth = MulWidth - 1;
-  localparam int unsigned PowerTotalWidth = PowerSumWidth + LaneIdxWidth;  // SP
-  localparam int unsigned PairTotalWidth = PairSumWidth + LaneIdxWidth;  // SR
-  localparam int unsigned LaneTotalWidth = LaneSumWidth + LaneIdxWidth;  // SM
-  localparam int unsigned MantPWidth = 25;  // mP, unsigned
-  localparam int unsigned MantRWidth = 27;  // mR, signed
-  localparam int unsigned MantTopBit = MantPWidth - 1;
-  localparam int unsigned LoopErrorWidth = 24;  // n' = sat(n, -2^23, 2^23 - 1)
+  // Loop engine. Every statistic is read as a 15-bit mantissa through its
+  // class shift, so the update's values fit a 20-bit word. The accumulator
+  // is wider to hold the 29-bit pair statistic q and the 36-bit window
+  // moments of the concentration test after their fixed shift.
+  localparam int unsigned LoopWordWidth = 20;
+  localparam int unsigned LoopAccWidth = 30;
+  localparam int unsigned LoopImmWidth = 21;
+  localparam int unsigned LoopPcWidth = 9;
+  localparam int unsigned LoopCycleWidth = 13;
+  localparam int unsigned MantWidth = 15;
+  localparam int unsigned MantScaleShift = 4;  // 16 p[l] and friends
+  localparam int unsigned ClassKeepBits = 14;
+  localparam int unsigned ClassBitsWidth = 6;
+  localparam int unsigned ClassShiftWidth = 5;
   localparam int unsigned StepWidth = 18;  // step after leakage
   localparam int unsigned VectorSumWidth = OffsetWidth + LaneIdxWidth + 1;  // T
   localparam int unsigned ZeroSumPasses = 3;
@@ -150,7 +150,6 @@ package tic_pkg;
   localparam logic [DitherWidth-1:0] DitherSeed = 16'hACE1;
   localparam int unsigned GearWidth = 5;
   localparam int unsigned GearCountWidth = 8;
-  localparam int unsigned OffsetTestLimit = 2560;  // 40 LSB in 2^-6 LSB
   localparam int unsigned SkewLimit = 1510;  // 1 ps in 2^-18 Ts
   localparam int unsigned ConcAverageBlocks = 1 << ConcBlocksLog;
   localparam int unsigned ConcMomentShift = 10;
@@ -160,125 +159,210 @@ package tic_pkg;
   localparam int unsigned MonitorRunWidth = 8;
   localparam int unsigned StarveLimitWidth = 24;
 
-  // Loop engine accumulator operations
-  // Step of a multi-cycle ACC shift
-  typedef enum logic [1:0] {
-    ShiftOne,
-    ShiftFour,
-    ShiftEight
-  } loop_shift_e;
+  // Cycles of an update, counted from its start u0
+  localparam int unsigned SlotTests = 256;
+  localparam int unsigned SlotOffset = 1024;
+  localparam int unsigned SlotGain = 2560;
+  localparam int unsigned SlotSkew = 4096;
+  localparam int unsigned SlotMonitor = 7936;
+  localparam int unsigned CommitCycle = 8144;  // n_last + 8192
 
-  typedef enum logic [2:0] {
-    AccHold,
-    AccLoad,       // ACC = src
-    AccAdd,        // ACC = ACC + src
-    AccShift,      // ACC = ACC >>> 8, 4 or 1
-    AccMagnitude   // ACC = ACC + src or ACC + ~src, hit when |ACC| > src
-  } loop_acc_op_e;
-
+  // ALU operations. Compares set the flag from acc against the operand.
   typedef enum logic [3:0] {
+    AluNone,
+    AluLoad,
+    AluAdd,
+    AluSub,
+    AluShift,    // acc >>> operand, or a saturating left shift when negative
+    AluSat,      // sat20
+    AluLess,     // flag = acc < operand
+    AluMore,     // flag = acc > operand
+    AluSetFlag
+  } loop_alu_e;
+
+  typedef enum logic [5:0] {
     SrcZero,
-    SrcTmp,
-    SrcY,
+    SrcImm,
     SrcAcc,
-    SrcPowerTotal,
-    SrcPairTotal,
-    SrcLaneTotal,
-    SrcRamPower,
-    SrcCoef,
+    SrcTmp,
+    SrcRegA,
+    SrcRegB,
+    SrcRegC,
+    SrcRegD,
+    SrcRegE,
+    SrcRegF,
+    SrcPowerSum,
+    SrcPairSum,
     SrcLaneSum,
-    SrcConcSum,
-    SrcConcSquare,
     SrcMantP,
     SrcMantR,
-    SrcFloor
+    SrcMantP16,
+    SrcMantR16,
+    SrcMantM,
+    SrcMantM16,
+    SrcProduct,
+    SrcCoef,
+    SrcCount,
+    SrcClip,
+    SrcClipLimit,
+    SrcConcSquare,
+    SrcConcSum,
+    SrcBits,
+    SrcLead,
+    SrcClassP,
+    SrcClassM,
+    SrcLogWindows,
+    SrcFloor,
+    SrcConcShift,
+    SrcSpreadShift,
+    SrcNyquistShift,
+    SrcDcShift,
+    SrcLoopShift,
+    SrcLeakShift,
+    SrcLimit,
+    SrcRangeLow,
+    SrcRangeHigh,
+    SrcTotal,
+    SrcFillMean,
+    SrcLargest,
+    SrcConvThreshold,
+    SrcDivThreshold,
+    SrcConvCount,
+    SrcDivCount,
+    SrcConvRun,
+    SrcDivRun
   } loop_src_e;
 
   typedef enum logic [1:0] {
-    Scale1,
-    Scale2,
-    Scale16,
-    Scale32
-  } loop_scale_e;
-
-  typedef enum logic [2:0] {
-    YHold,
-    YClear,
-    YLoadAcc,
-    YLoadPower,
-    YLoadPair,
-    YAddPower,
-    YAddPair,
-    YLoadCoef
-  } loop_y_op_e;
+    NegNone,
+    NegAlways,
+    NegIfNegative
+  } loop_neg_e;
 
   typedef enum logic [1:0] {
-    TmpHold,
-    TmpLoadAcc,
-    TmpLoadPair
-  } loop_tmp_op_e;
+    CinNone,
+    CinDither,   // carry of the dither add
+    CinFill      // acc - m - below as acc + ~m + !below
+  } loop_cin_e;
 
-  // Small operand of a multiply: its limbs go to the first multiplier port
   typedef enum logic [2:0] {
-    XMantP,
-    XMantPTwice,
-    XMantR,
-    XCount,
-    XYLow
-  } loop_x_e;
-
-  // Wide operand of a multiply
-  typedef enum logic [1:0] {
-    WideY,
-    WideTmp,
-    WideLimit
-  } loop_wide_e;
-
-  typedef struct packed {
-    loop_acc_op_e acc_op;
-    loop_src_e src;
-    loop_scale_e scale;
-    logic negate;
-    loop_y_op_e y_op;
-    loop_tmp_op_e tmp_op;
-    logic load_power_total;
-    logic load_pair_total;
-    logic load_lane_total;
-    logic load_mant_p;
-    logic load_mant_r;
-    logic load_offset_mean;
-    logic mac_start;
-    loop_x_e mac_x;
-    logic mac_x_two;  // two limbs of the small operand, else one
-    loop_wide_e mac_wide;
-    logic [1:0] mac_wide_limbs;  // limbs of the wide operand minus one
-    logic mac_subtract;
-  } loop_calc_op_t;
-
-  // Steps of an update in the loop engine's program
-  localparam int unsigned LoopStageWidth = 5;
-  localparam int unsigned LoopNormBias = 20;  // most negative normalisation amount
+    CondAlways,
+    CondFlag,
+    CondNotFlag,
+    CondNoLeak,
+    CondFrozen,
+    CondClamped,
+    CondConcComplete,
+    CondLastLane
+  } loop_cond_e;
 
   typedef enum logic [4:0] {
-    LoopIdle,
-    LoopSums,
-    LoopLaneTotal,
-    LoopMantissa,
-    LoopPowerTest,
-    LoopRatioTest,
-    LoopConcTest,
-    LoopOffsetTest,
-    LoopSpreadTest,
-    LoopDecide,
-    LoopOffsetSteps,
-    LoopGainSteps,
-    LoopSkewPrepare,
-    LoopSkewSteps,
-    LoopDrain,
-    LoopFill,
-    LoopCommit,
-    LoopCommitWindow
-  } loop_state_e;
+    DstNone,
+    DstTmp,
+    DstRegA,
+    DstRegB,
+    DstRegC,
+    DstRegD,
+    DstRegE,
+    DstRegF,
+    DstPowerSum,
+    DstPairSum,
+    DstLaneSum,
+    DstLargest,
+    DstTotal,
+    DstConvRun,
+    DstDivRun,
+    DstConvNext,  // takes !flag
+    DstDivNext    // takes !flag
+  } loop_dst_e;
+
+  typedef enum logic [2:0] {
+    TestNone,
+    TestClip,
+    TestPower,
+    TestOffset,
+    TestConc,
+    TestSpread,
+    TestNyquist,
+    TestDc
+  } loop_test_e;
+
+  typedef enum logic [2:0] {
+    ActNone,
+    ActSetLoop,     // loop_sel from imm
+    ActDecide,      // reasons and learn from the test flags
+    ActFillStart,   // T to the fill total, T and CLAMPED cleared
+    ActLaneZero,
+    ActClassP,      // class of the window products
+    ActClassM,      // class of the lane sums
+    ActMarkClamped  // CLAMPED set when the flag is clear
+  } loop_act_e;
+
+  typedef enum logic [3:0] {
+    NextStep,
+    NextLane,    // to target until lane 15, then on
+    NextWait,    // hold until the slot given by imm has begun
+    NextJump,
+    NextBranch,  // to target when cond holds
+    NextCall,
+    NextReturn,
+    NextPass,    // to target for each zero-sum pass but the last
+    NextLoop,    // to target for the gain and skew loop
+    NextCommit
+  } loop_next_e;
+
+  typedef enum logic [1:0] {
+    MulAcc,
+    MulTmp,
+    MulLaneSum,
+    MulImm
+  } loop_mul_src_e;
+
+  typedef struct packed {
+    loop_alu_e alu;
+    loop_src_e src;
+    loop_neg_e neg;
+    loop_cin_e cin;
+    loop_cond_e cond;
+    loop_dst_e dst;
+    loop_test_e test;
+    loop_act_e act;
+    logic ram;         // lane RAM read, data in the next cycle
+    logic ram_next;    // of lane + 1
+    logic coef;        // bank read, held until granted
+    logic shadow;      // from the shadow copy
+    logic write;       // shadow write of acc
+    logic mul;         // multiplier: mul_src times a (RegA) or b (RegB)
+    loop_mul_src_e mul_src;
+    logic mul_b;
+    logic dither;      // sixteen LFSR steps
+    loop_next_e next;
+    logic [LoopPcWidth-1:0] target;
+    logic signed [LoopImmWidth-1:0] imm;
+  } loop_instr_t;
+
+  localparam loop_instr_t LoopNop = '{
+      alu: AluNone,
+      src: SrcZero,
+      neg: NegNone,
+      cin: CinNone,
+      cond: CondAlways,
+      dst: DstNone,
+      test: TestNone,
+      act: ActNone,
+      ram: 1'b0,
+      ram_next: 1'b0,
+      coef: 1'b0,
+      shadow: 1'b0,
+      write: 1'b0,
+      mul: 1'b0,
+      mul_src: MulAcc,
+      mul_b: 1'b0,
+      dither: 1'b0,
+      next: NextStep,
+      target: '0,
+      imm: '0
+  };
 
   // One lane RAM word
   typedef struct packed {

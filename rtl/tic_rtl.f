@@ -32,11 +32,10 @@ rtl/tic_qualifier.sv
 rtl/tic_capture.sv
 rtl/tic_lane_sums.sv
 rtl/tic_stats.sv
-rtl/tic_loop_add.sv
-rtl/tic_loop_calc.sv
-rtl/tic_loop_step.sv
+rtl/tic_loop_alu.sv
 rtl/tic_monitor.sv
 rtl/tic_loop_status.sv
+rtl/tic_loop_program_rom.sv
 rtl/tic_loop_program.sv
 rtl/tic_loop.sv
 rtl/tic_top.sv

@@ -1,0 +1,194 @@
+// Loop engine ALU: accumulator, flag, shifter and the word registers
+//
+// One adder serves every add, subtract and compare of an update. The
+// operand comes from the source multiplexer of tic_loop, and the result
+// goes back to the accumulator and, when the instruction names one, to a
+// word register. A shift moves the accumulator by the operand in one cycle:
+// right arithmetically, or left with saturation to 20 bits. A right shift
+// also leaves the sixteen bits shifted out, whose carry with the dither is
+// the rounding of a loop step.
+
+module tic_loop_alu
+  import tic_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic go,
+    input loop_alu_e alu,
+    input loop_neg_e neg,
+    input loop_cin_e cin,
+    input loop_dst_e dst,
+    input logic [LoopAccWidth-1:0] operand,
+    input logic [DitherWidth-1:0] dither,
+    input logic fill_below,
+
+    output logic [LoopAccWidth-1:0] acc,
+    output logic [LoopAccWidth-1:0] result,
+    output logic flag,
+    output logic [4:0] bits,
+    output logic [4:0] lead,
+
+    output logic [LoopWordWidth-1:0] tmp,
+    output logic [LoopWordWidth-1:0] reg_a,
+    output logic [LoopWordWidth-1:0] reg_b,
+    output logic [LoopWordWidth-1:0] reg_c,
+    output logic [LoopWordWidth-1:0] reg_d,
+    output logic [LoopWordWidth-1:0] reg_e,
+    output logic [LoopWordWidth-1:0] reg_f,
+    output logic [LoopWordWidth-1:0] power_total,
+    output logic [LoopWordWidth-1:0] pair_total,
+    output logic [LoopWordWidth-1:0] lane_total,
+    output logic compare
+);
+
+  localparam int unsigned AddWidth = LoopAccWidth + 1;
+  localparam int unsigned FracWidth = DitherWidth;
+  localparam int unsigned FunnelWidth = LoopAccWidth + FracWidth;
+  localparam int unsigned LeftWidth = 2 * LoopWordWidth;
+  localparam int signed WordMax = 2 ** (LoopWordWidth - 1) - 1;
+  localparam int signed WordMin = -(2 ** (LoopWordWidth - 1));
+
+  logic negate;
+  logic invert;
+  logic carry_in;
+  logic [AddWidth-1:0] add_a;
+  logic [AddWidth-1:0] add_b;
+  logic [AddWidth-1:0] sum;
+  logic sum_carry;
+  logic negative;
+  logic zero;
+
+  logic signed [6:0] amount;
+  logic [FunnelWidth-1:0] funnel;
+  logic [LoopAccWidth-1:0] shifted;
+  logic [LoopWordWidth-1:0] saturated;
+  logic [LeftWidth-1:0] left;
+  logic dither_carry;
+  logic round_carry;
+
+  function automatic logic [LoopWordWidth-1:0] sat_word(input logic [LoopAccWidth-1:0] value);
+    if (value[LoopAccWidth-1:LoopWordWidth-1] == '0 || value[LoopAccWidth-1:LoopWordWidth-1] == '1)
+      return value[LoopWordWidth-1:0];
+    return value[LoopAccWidth-1] ? LoopWordWidth'(WordMin) : LoopWordWidth'(WordMax);
+  endfunction
+
+  // Adder: a + (b ^ invert) + carry_in
+  assign negate = neg == NegAlways || (neg == NegIfNegative && operand[LoopAccWidth-1]);
+
+  always_comb begin
+    invert = negate;
+    if (alu == AluSub || alu == AluLess || alu == AluMore) invert = !negate;
+    carry_in = invert;
+    if (cin == CinDither) carry_in = round_carry;
+    else if (cin == CinFill) carry_in = !fill_below;
+  end
+
+  assign add_a = alu == AluLoad ? '0 : {acc[LoopAccWidth-1], acc};
+  assign add_b = {operand[LoopAccWidth-1], operand} ^ {AddWidth{invert}};
+
+  tic_ripple_add #(
+      .Width(AddWidth)
+  ) u_add (
+      .a(add_a),
+      .b(add_b),
+      .carry_in(carry_in),
+      .sum(sum),
+      .carry_out(sum_carry)
+  );
+
+  assign negative = sum[AddWidth-1];
+  assign zero = sum == '0;
+  assign compare = alu == AluLess ? negative : !negative && !zero;
+
+  // Shifter. The amount is the operand after negation.
+  assign amount = negate ? -signed'(operand[6:0]) : signed'(operand[6:0]);
+  assign saturated = sat_word(acc);
+
+  always_comb begin
+    funnel = signed'({acc, FracWidth'(0)}) >>> amount[5:0];
+    left = LeftWidth'(signed'(saturated)) << 5'(-amount);
+    shifted = funnel[FunnelWidth-1:FracWidth];
+    if (amount < 0) begin
+      if (amount < -7'(LoopWordWidth - 1)) begin
+        shifted = saturated == '0 ? '0 : LoopAccWidth'(signed'(saturated[LoopWordWidth-1] ?
+            LoopWordWidth'(WordMin) : LoopWordWidth'(WordMax)));
+      end else if (left[LeftWidth-1:LoopWordWidth-1] == '0 ||
+          left[LeftWidth-1:LoopWordWidth-1] == '1) begin
+        shifted = LoopAccWidth'(signed'(left[LoopWordWidth-1:0]));
+      end else begin
+        shifted = LoopAccWidth'(signed'(left[LeftWidth-1] ? LoopWordWidth'(WordMin) :
+            LoopWordWidth'(WordMax)));
+      end
+    end
+  end
+
+  // Carry of the sixteen bits shifted out plus the dither
+  tic_carry_chain #(
+      .Width(FracWidth)
+  ) u_round (
+      .a(amount < 0 ? FracWidth'(0) : funnel[FracWidth-1:0]),
+      .b(dither),
+      .carry_in(1'b0),
+      .carry_out(dither_carry)
+  );
+
+  always_comb begin
+    case (alu)
+      AluLoad, AluAdd, AluSub: result = sum[LoopAccWidth-1:0];
+      AluShift: result = shifted;
+      AluSat: result = LoopAccWidth'(signed'(saturated));
+      default: result = acc;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      acc <= '0;
+      flag <= 1'b0;
+      round_carry <= 1'b0;
+    end else if (go) begin
+      acc <= result;
+      if (alu == AluLess || alu == AluMore) flag <= compare;
+      if (alu == AluSetFlag) flag <= 1'b1;
+      if (alu == AluShift) round_carry <= dither_carry;
+    end
+  end
+
+  // Leading one of the accumulator's magnitude
+  logic [LoopAccWidth-1:0] magnitude;
+
+  assign magnitude = acc ^ {LoopAccWidth{acc[LoopAccWidth-1]}};
+
+  always_comb begin
+    bits = '0;
+    for (int b = 0; b < LoopAccWidth - 1; b++) begin
+      if (magnitude[b]) bits = 5'(b + 1);
+    end
+    lead = bits == '0 ? '0 : bits - 1'b1;
+  end
+
+  // Word registers
+  always_ff @(posedge clk) begin
+    if (go) begin
+      case (dst)
+        DstTmp: tmp <= result[LoopWordWidth-1:0];
+        DstRegA: reg_a <= result[LoopWordWidth-1:0];
+        DstRegB: reg_b <= result[LoopWordWidth-1:0];
+        DstRegC: reg_c <= result[LoopWordWidth-1:0];
+        DstRegD: reg_d <= result[LoopWordWidth-1:0];
+        DstRegE: reg_e <= result[LoopWordWidth-1:0];
+        DstRegF: reg_f <= result[LoopWordWidth-1:0];
+        DstPowerSum: power_total <= result[LoopWordWidth-1:0];
+        DstPairSum: pair_total <= result[LoopWordWidth-1:0];
+        DstLaneSum: lane_total <= result[LoopWordWidth-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  logic unused_carry;
+  assign unused_carry = sum_carry;
+
+endmodule
