@@ -112,21 +112,20 @@ bind tic_top tic_loop_checker u_loop_checker (
     .loop_wr_data(loop_seq.wr_data),
     .learn(u_loop.learn),
     .clamped(u_loop.clamped),
-    .mac_adding(u_loop.u_calc.tag_add.valid),
-    .op(u_loop.op),
-    .state(u_loop.state)
+    .running(u_loop.running),
+    .update_cycle(u_loop.update_cycle)
 );
 
-bind tic_loop_step tic_loop_step_checker u_loop_step_checker (
+bind tic_loop tic_loop_step_checker u_loop_step_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .soft_reset(soft_reset),
-    .clear(clear),
-    .offset_range(offset_range),
-    .write(write),
-    .write_value(write_value),
-    .total(total),
-    .busy(busy)
+    .soft_reset(ctrl.soft_reset),
+    .clear(go && (instr.act == tic_pkg::ActSetLoop || instr.act == tic_pkg::ActFillStart)),
+    .take(go && instr.act == tic_pkg::ActFillStart),
+    .write(seq.wr_en),
+    .kind(seq.wr_kind),
+    .write_value(seq.wr_data),
+    .total(total)
 );
 
 bind tic_monitor tic_monitor_checker u_monitor_checker (
@@ -137,10 +136,10 @@ bind tic_monitor tic_monitor_checker u_monitor_checker (
     .acc_start(acc_start),
     .update_done(update_done),
     .learn(learn),
-    .clamped(clamped),
-    .largest(largest),
-    .conv_threshold(conv_threshold),
-    .div_threshold(div_threshold),
+    .run_loop(run_loop),
+    .conv_write(conv_write),
+    .div_write(div_write),
+    .run_value(run_value),
     .converged(converged),
     .diverged(diverged),
     .converged_event(converged_event),
@@ -164,7 +163,7 @@ bind tic_top tic_cover_checker u_cover_checker (
     .window_ok(word.window_ok),
     .update_done(update_done_event),
     .conc_hit(u_loop.conc_hit),
-    .fill_pass(u_loop.fill_pass),
+    .fill_pass(u_loop.u_program.pass),
     .health(loop_health),
     .converged_event(converged_event),
     .diverged_event(diverged_event),

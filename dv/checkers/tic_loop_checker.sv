@@ -35,9 +35,8 @@ module tic_loop_checker
     // Engine
     input logic [NumLoops-1:0] learn,
     input logic [NumLoops-1:0] clamped,
-    input logic mac_adding,
-    input loop_calc_op_t op,
-    input loop_state_e state
+    input logic running,
+    input logic [LoopCycleWidth-1:0] update_cycle
 );
 
   default clocking @(posedge clk);
@@ -47,11 +46,11 @@ module tic_loop_checker
 
   // The last window arrives at the statistics engine in cycle n_last + 8
   localparam int unsigned WindowToLast = 8;
-  localparam int unsigned CommitAfterLast = 1024;
+  localparam int unsigned CommitAfterLast = 8192;
   localparam int unsigned CommitDue = CommitAfterLast - WindowToLast;
   localparam int unsigned WindowCycles = SkewCommitDelay + 1;  // a+1 to a+4
   localparam int unsigned SettleCycles = WindowCycles + 1;  // loaded in a+5
-  localparam int unsigned SinceWidth = 11;
+  localparam int unsigned SinceWidth = 14;
   localparam int signed MeanLimit = 16 * NumLanes;
 
   logic [SinceWidth-1:0] since_last;
@@ -112,48 +111,28 @@ module tic_loop_checker
   assert property (ram_req |-> ram_gnt)
   else $error("loop engine lane RAM read not granted in its cycle");
 
-  one_adder_user :
-  assert property (mac_adding |-> op.acc_op == AccHold)
-  else $error("accumulator operation issued while a product was being added");
+  // Shadow writes of a loop stay inside its slot of the program
+  function automatic logic in_slot(input coef_kind_e kind, input logic [LoopCycleWidth-1:0] cycle);
+    case (kind)
+      CoefOffset: return cycle > LoopCycleWidth'(SlotOffset) && cycle < LoopCycleWidth'(SlotGain);
+      CoefGain: return cycle > LoopCycleWidth'(SlotGain) && cycle < LoopCycleWidth'(SlotSkew);
+      default: return cycle > LoopCycleWidth'(SlotSkew) && cycle < LoopCycleWidth'(SlotMonitor);
+    endcase
+  endfunction
 
-  // ACC after a reset. ACC itself has no reset, and the product tags take
-  // their reset values at the same edge, so the program must leave ACC alone
-  // for two cycles and then load it before it reads anything that depends
-  // on it. It waits in LoopIdle for that time.
-  logic [1:0] reset_age;
-  logic acc_unloaded;
+  writes_in_slot :
+  assert property (loop_wr_en |-> running && in_slot(loop_wr_kind, update_cycle))
+  else $error("loop engine wrote the shadow bank outside the loop's slot");
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      reset_age <= '0;
-      acc_unloaded <= 1'b1;
-    end else begin
-      if (reset_age != '1) reset_age <= reset_age + 1'b1;
-      if (op.acc_op == AccLoad && !mac_adding) acc_unloaded <= 1'b0;
-    end
-  end
+  program_ends_before_commit :
+  assert property (running |-> update_cycle < LoopCycleWidth'(CommitCycle))
+  else $error("loop program still running in the commit cycle");
 
-  logic unused_op;
-  assign unused_op = ^{op.scale, op.negate, op.load_pair_total, op.mac_x, op.mac_x_two,
-                       op.mac_wide, op.mac_wide_limbs, op.mac_subtract};
-
-  acc_quiet_after_reset :
-  assert property (reset_age < 2'd2 |-> op.acc_op == AccHold && !op.mac_start)
-  else $error("loop datapath used in the two cycles after a reset");
-
-  acc_loaded_before_use :
-  assert property (acc_unloaded |->
-                   state == LoopIdle && op.acc_op inside {AccHold, AccLoad} &&
-                   op.src != SrcAcc && op.y_op != YLoadAcc && op.tmp_op inside {TmpHold, TmpLoadPair} &&
-                   !op.load_power_total && !op.load_lane_total && !op.load_mant_p &&
-                   !op.load_mant_r && !op.load_offset_mean)
-  else $error("loop datapath read ACC before loading it after a reset");
-
-  // Commit cycle: n_last + 1024, or the first later cycle without the lock.
+  // Commit cycle: n_last + 8192, or the first later cycle without the lock.
   // A soft reset acting at the end of that cycle discards the update.
   commit_on_time :
   assert property (due && update_busy && !lock_now && !soft_reset |-> commit_take)
-  else $error("loop commit did not take effect in cycle n_last + 1024");
+  else $error("loop commit did not take effect in cycle n_last + 8192");
 
   commit_after_lock :
   assert property (waiting && !lock_now && commit_req |-> commit_take)
@@ -161,7 +140,7 @@ module tic_loop_checker
 
   commit_not_early :
   assert property (commit_take |-> due || waiting)
-  else $error("loop commit took effect before cycle n_last + 1024");
+  else $error("loop commit took effect before cycle n_last + 8192");
 
   mode_held :
   assert property (update_busy |-> mode_hold)

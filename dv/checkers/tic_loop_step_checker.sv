@@ -1,4 +1,4 @@
-// Loop step pipeline: vector sum and coefficient ranges
+// Loop steps and zero-sum fill: vector sum and coefficient ranges
 
 module tic_loop_step_checker
   import tic_pkg::*;
@@ -7,11 +7,11 @@ module tic_loop_step_checker
     input logic rst_n,
     input logic soft_reset,
     input logic clear,
-    input logic offset_range,
+    input logic take,
     input logic write,
+    input coef_kind_e kind,
     input logic [CoefWidth-1:0] write_value,
-    input logic [VectorSumWidth-1:0] total,
-    input logic busy
+    input logic [VectorSumWidth-1:0] total
 );
 
   default clocking @(posedge clk);
@@ -23,40 +23,36 @@ module tic_loop_step_checker
   localparam int signed OffsetHigh = 2 ** (OffsetWidth - 1) - 1;
   localparam int signed CoefLow = -(2 ** (GainWidth - 1));
   localparam int signed CoefHigh = 2 ** (GainWidth - 1) - 1;
+  localparam int signed SkewLow = -SkewLimit;
+  localparam int signed SkewHigh = SkewLimit;
 
   logic counting;
-  logic [VectorSumWidth-1:0] value;
   logic [VectorSumWidth-1:0] written;
-  logic [VectorSumWidth-1:0] last_written;
+  int value;
 
-  assign value = VectorSumWidth'(signed'(write_value));
+  assign value = int'(signed'(write_value));
 
-  // Sum of the values written since the last clear
+  // Sum of the values written since the loop began or the last pass began
   always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) counting <= 1'b0;
-    else if (clear) counting <= 1'b1;
-    last_written <= write ? value : '0;
-    if (clear) written <= write ? value : '0;
-    else if (write) written <= written + value;
+    if (!rst_n || soft_reset) begin
+      counting <= 1'b0;
+      written <= '0;
+    end else if (clear) begin
+      counting <= 1'b1;
+      written <= '0;
+    end else if (write) begin
+      written <= written + VectorSumWidth'(signed'(write_value));
+    end
   end
 
-  // Formal twins of the set loop_step, the first two its assumptions
-  formal_clear_after_writes :
-  assert property (clear |-> !$past(write))
-  else $error("vector sum cleared in the cycle after a write");
-
-  formal_range_held :
-  assert property (busy |=> $stable(offset_range))
-  else $error("loop range changed with lanes in flight");
-
-  formal_vector_sum_exact :
-  assert property (counting && !soft_reset |-> total == written - last_written)
+  vector_sum_exact :
+  assert property (take && counting && !soft_reset |-> total == written)
   else $error("vector sum T differs from the sum of the written values");
 
-  formal_value_in_range :
-  assert property (write |-> (offset_range ?
-      int'(signed'(write_value)) >= OffsetLow && int'(signed'(write_value)) <= OffsetHigh :
-      int'(signed'(write_value)) >= CoefLow && int'(signed'(write_value)) <= CoefHigh))
-  else $error("step value outside its range");
+  value_in_range :
+  assert property (write |-> (kind == CoefOffset ? value >= OffsetLow && value <= OffsetHigh :
+                              kind == CoefGain ? value >= CoefLow && value <= CoefHigh :
+                              value >= SkewLow && value <= SkewHigh))
+  else $error("loop wrote a value outside its coefficient range");
 
 endmodule

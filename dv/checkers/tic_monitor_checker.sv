@@ -10,10 +10,10 @@ module tic_monitor_checker
     input logic acc_start,
     input logic update_done,
     input logic [NumLoops-1:0] learn,
-    input logic [NumLoops-1:0] clamped,
-    input logic [NumLoops-1:0][StepWidth-1:0] largest,
-    input logic [ThresholdWidth-1:0] conv_threshold,
-    input logic [ThresholdWidth-1:0] div_threshold,
+    input loop_e run_loop,
+    input logic conv_write,
+    input logic div_write,
+    input logic [MonitorRunWidth-1:0] run_value,
     input logic [NumLoops-1:0] converged,
     input logic [NumLoops-1:0] diverged,
     input logic [NumLoops-1:0] converged_event,
@@ -29,11 +29,13 @@ module tic_monitor_checker
   default disable iff (!rst_n);
 
   for (genvar k = 0; k < NumLoops; k++) begin : g_loop
-    // Flags and counters hold outside learned updates
+    // Flags hold outside learned updates, and the program writes a run
+    // counter only for a loop that learns
     a_flags_hold :
     assert property (!(update_done && learn[k]) && !soft_reset |=>
-        $stable(converged[k]) && $stable(diverged[k]) && $stable(conv_run[k]) &&
-        $stable(div_run[k]));
+        $stable(converged[k]) && $stable(diverged[k]));
+    a_runs_of_learning_loops :
+    assert property ((conv_write || div_write) && run_loop == loop_e'(k) |-> learn[k]);
 
     // An event is a rising flag
     a_converged_event :
@@ -47,13 +49,13 @@ module tic_monitor_checker
     a_diverged_rise :
     assert property (!diverged[k] && !soft_reset ##1 diverged[k] |-> $past(diverged_event[k]));
 
-    // Run counters saturate and never wrap
+    // Run counters restart or count up, saturating, and never wrap
     a_conv_saturates :
-    assert property (update_done && learn[k] && !soft_reset && conv_run[k] == '1 &&
-        largest[k] < StepWidth'(conv_threshold) |=> conv_run[k] == '1);
+    assert property (conv_write && run_loop == loop_e'(k) |->
+        run_value == '0 || run_value == (conv_run[k] == '1 ? conv_run[k] : conv_run[k] + 1'b1));
     a_div_saturates :
-    assert property (update_done && learn[k] && !soft_reset && div_run[k] == '1 &&
-        (largest[k] > StepWidth'(div_threshold) || clamped[k]) |=> div_run[k] == '1);
+    assert property (div_write && run_loop == loop_e'(k) |->
+        run_value == '0 || run_value == (div_run[k] == '1 ? div_run[k] : div_run[k] + 1'b1));
   end
 
   // Starvation counts only TRACK cycles outside accumulation starts
