@@ -10,18 +10,24 @@ namespace tic {
 
 namespace {
 
-constexpr int kMantissaBits = 25;
-constexpr Wide kPairMantissaMin = -(Wide{1} << 26);
-constexpr Wide kPairMantissaMax = (Wide{1} << 26) - 1;
+constexpr Wide kWordMin = -(Wide{1} << (kWordBits - 1));
+constexpr Wide kWordMax = (Wide{1} << (kWordBits - 1)) - 1;
+constexpr Wide kOperandMin = -(Wide{1} << (kOperandBits - 1));
+constexpr Wide kOperandMax = (Wide{1} << (kOperandBits - 1)) - 1;
 constexpr int kGainNormShift = 15;
-constexpr int kSkewNormShift = 20;
+constexpr int kSkewNormShift = 15;
 
 Wide wide_abs(Wide value) { return value < 0 ? -value : value; }
 
-Wide sum_power(const StatSums& sums) {
-  Wide total = 0;
-  for (uint64_t power : sums.power) total += power;
-  return total;
+// Shift that leaves the OR of a class's magnitudes in 15-bit mantissas
+int class_shift(Wide ored) { return std::max(0, bits(ored) - (kMantissaBits - 1)); }
+
+// Offset error of every lane, shared by the offset test and the offset loop
+LaneErrors lane_offsets(const Mantissas& m, uint32_t count) {
+  const int shift = lead(count) - 1 - m.f;
+  LaneErrors n{};
+  for (int lane = 0; lane < kLanes; ++lane) n[lane] = shift_word(m.dm(lane), shift);
+  return n;
 }
 
 }  // namespace
@@ -39,58 +45,86 @@ uint32_t step_limit(CoefKind kind, const LoopConfig::Step& step, const Gear& gea
   return gear.k >= 32 ? 0u : step.step_max >> gear.k;
 }
 
-int lead(Wide value) {
-  int position = 0;
-  while (value > 1) {
+int bits(Wide value) {
+  int count = 0;
+  while (value > 0) {
     value >>= 1;
-    ++position;
+    ++count;
   }
-  return position;
+  return count;
 }
+
+int lead(Wide value) { return value > 0 ? bits(value) - 1 : 0; }
+
+Wide mag(Wide value) { return value < 0 ? -value - 1 : value; }
 
 Wide shift_signed(Wide value, int shift) {
   if (shift <= 0) return value * (Wide{1} << -shift);
+  if (shift >= 126) return value < 0 ? -1 : 0;
   return value >= 0 ? value >> shift : ~((~value) >> shift);
+}
+
+Wide sat_word(Wide value) { return std::clamp(value, kWordMin, kWordMax); }
+
+// A left shift by 40 or more saturates any non-zero word
+Wide shift_word(Wide value, int shift) {
+  if (shift >= 0) return shift_signed(value, shift);
+  if (value == 0) return 0;
+  return sat_word(shift_signed(value, std::max(shift, -40)));
 }
 
 Mantissas mantissas(const StatSums& sums) {
   Mantissas m;
-  m.sp = sum_power(sums);
+  Wide products = 0;
+  Wide means = 0;
   for (int lane = 0; lane < kLanes; ++lane) {
-    m.sr += sums.pair[lane];
-    m.sm += sums.lane_sum[lane];
+    products |= Wide{sums.power[lane]} | mag(sums.pair[lane]);
+    means |= mag(sums.lane_sum[lane]);
   }
-  const int bits = m.sp > 0 ? lead(m.sp) + 1 : 0;
-  m.e = std::max(0, bits - kMantissaBits);
-  m.mp = m.sp >> m.e;
-  m.mr = std::clamp(shift_signed(m.sr, m.e), kPairMantissaMin, kPairMantissaMax);
+  m.e = class_shift(products);
+  m.f = class_shift(means);
+  for (int lane = 0; lane < kLanes; ++lane) {
+    m.p[lane] = Wide{sums.power[lane]} >> m.e;
+    m.r[lane] = shift_signed(sums.pair[lane], m.e);
+    m.m[lane] = shift_signed(sums.lane_sum[lane], m.f);
+    m.sp += m.p[lane];
+    m.sr += m.r[lane];
+    m.sm += m.m[lane];
+  }
   return m;
 }
 
 // Update tests
 
-// Offsets relative to the floored lane mean of the active set
+// Offsets relative to the floored lane mean of the active set, with C read
+// as an 8-bit mantissa cm and the comparison scaled by 2^-lead(C)
 bool offset_test(const StatSums& sums, const LaneValues& active_offsets) {
   const Mantissas m = mantissas(sums);
-  const Wide count = sums.count;
+  const LaneErrors n = lane_offsets(m, sums.count);
+  const int count_lead = lead(sums.count);
+  const Wide cm = shift_signed(sums.count, count_lead - kCountMantissaLead);
   int64_t offset_total = 0;
   for (const int32_t value : active_offsets) offset_total += value;
   const int64_t offset_mean = shift_right(offset_total, 4);
   for (int lane = 0; lane < kLanes; ++lane) {
-    const Wide estimate = count * (active_offsets[lane] - offset_mean) +
-                          2 * (16 * Wide{sums.lane_sum[lane]} - m.sm);
-    if (wide_abs(estimate) > count * kOffsetTestLimit) return true;
+    const Wide held = shift_signed(cm * (active_offsets[lane] - offset_mean), kCountMantissaLead);
+    if (wide_abs(held + n[lane]) > kOffsetTestLimit * cm) return true;
   }
   return false;
 }
 
+// BQ and BS are read with an even shift h, so that bs^2 takes 2h
 bool concentration_test(const StatSums& sums, uint32_t log_windows, uint32_t conc_shift) {
   if (sums.blocks != kConcBlocksNeeded) return false;
-  const Wide block_mean = shift_signed(sums.block_sum, kConcLogBlocks);
-  const Wide variance = (Wide{sums.block_square} >> kConcLogBlocks) - block_mean * block_mean;
-  const Wide difference =
-      (Wide{sums.power[0]} + Wide{sums.power[1]} - 2 * Wide{sums.pair[0]}) >> log_windows;
-  return 4 * variance > (difference >> conc_shift);
+  const Mantissas m = mantissas(sums);
+  int h = std::max(0, bits(Wide{sums.block_square} >> kConcLogBlocks) - kConcMantissaBits);
+  h += h & 1;
+  const Wide bq = Wide{sums.block_square} >> (kConcLogBlocks + h);
+  const Wide bs = shift_signed(shift_signed(sums.block_sum, kConcLogBlocks), h / 2);
+  const Wide variance = bq - bs * bs;
+  const Wide difference = m.p[0] + m.p[1] - 2 * m.r[0];
+  const int shift = static_cast<int>(log_windows + conc_shift) + h + 2 - m.e;
+  return variance > shift_word(difference, shift);
 }
 
 std::array<uint32_t, kLoops> update_reasons(const StatSums& sums, uint32_t log_windows,
@@ -98,20 +132,26 @@ std::array<uint32_t, kLoops> update_reasons(const StatSums& sums, uint32_t log_w
                                             const LaneValues& active_offsets) {
   const Mantissas m = mantissas(sums);
   const bool clipping = Wide{sums.clip} > ((Wide{1} << log_windows) >> config.clip_shift);
-  const bool low_power = (m.sp >> (log_windows + 4)) < Wide{config.power_floor};
+
+  // POWER_FLOOR scaled to the mantissas, saturated both ways
+  const int floor_shift = m.e - static_cast<int>(log_windows) - 4;
+  const Wide floor = std::min(shift_signed(config.power_floor, std::max(floor_shift, -40)),
+                              kWordMax);
+  const bool low_power = m.sp < floor;
   const bool offset_tone = offset_test(sums, active_offsets) ||
                            concentration_test(sums, log_windows, config.conc_shift);
 
   bool spread = false;
   const Wide spread_limit = m.sp >> config.spread_shift;
   for (int lane = 0; lane < kLanes; ++lane) {
-    if (wide_abs(16 * Wide{sums.power[lane]} - m.sp) > spread_limit ||
-        wide_abs(16 * Wide{sums.pair[lane]} - m.sr) > spread_limit) {
+    if (wide_abs(m.dp(lane)) > spread_limit || wide_abs(m.dr(lane)) > spread_limit) {
       spread = true;
     }
   }
-  const bool nyquist = (m.sp + m.sr) * (Wide{1} << config.nyquist_shift) < m.sp;
-  const bool near_dc = (m.sp - m.sr) * (Wide{1} << config.dc_shift) < m.sp;
+  const int nyquist_shift = static_cast<int>(config.nyquist_shift);
+  const int dc_shift = static_cast<int>(config.dc_shift);
+  const bool nyquist = shift_word(m.sp + m.sr, -nyquist_shift) < m.sp;
+  const bool near_dc = shift_word(m.sp - m.sr, -dc_shift) < m.sp;
 
   std::array<uint32_t, kLoops> reason{};
   for (int loop = 0; loop < kLoops; ++loop) {
@@ -141,45 +181,75 @@ std::array<uint32_t, kLoops> update_reasons(const StatSums& sums, uint32_t log_w
 // Loop errors
 
 LaneErrors offset_errors(const StatSums& sums) {
-  const Mantissas m = mantissas(sums);
-  const int shift = lead(sums.count) - 1;
-  LaneErrors n{};
-  for (int lane = 0; lane < kLanes; ++lane) {
-    n[lane] = shift_signed(16 * Wide{sums.lane_sum[lane]} - m.sm, shift);
-  }
-  return n;
+  return lane_offsets(mantissas(sums), sums.count);
 }
 
 LaneErrors gain_errors(const StatSums& sums) {
   const Mantissas m = mantissas(sums);
   const int shift = lead(m.sp) - kGainNormShift;
   LaneErrors n{};
+  for (int lane = 0; lane < kLanes; ++lane) n[lane] = shift_word(-m.dp(lane), shift);
+  return n;
+}
+
+// The pair statistic 2 SP R[l] - SR (P[l] + P[l+1]), taken on the lane
+// deviations with SP and SR reduced to the 14-bit operands a and b
+LaneErrors skew_errors(const StatSums& sums) {
+  const Mantissas m = mantissas(sums);
+  const int k = std::max(0, bits(m.sp) - (kOperandBits - 1));
+  const Wide a = m.sp >> k;
+  const Wide b = std::clamp(shift_signed(m.sr, k), kOperandMin, kOperandMax);
+
+  Wide deviations = 0;
+  for (int lane = 0; lane < kLanes; ++lane) deviations |= mag(m.dp(lane)) | mag(m.dr(lane));
+  const int d = std::max(0, bits(deviations) - (kOperandBits - 1));
+  std::array<Wide, kLanes> dp{};
+  std::array<Wide, kLanes> dr{};
   for (int lane = 0; lane < kLanes; ++lane) {
-    n[lane] = shift_signed(m.sp - 16 * Wide{sums.power[lane]}, shift);
+    dp[lane] = shift_signed(m.dp(lane), d);
+    dr[lane] = shift_signed(m.dr(lane), d);
+  }
+
+  const Wide norm = a * (std::max<Wide>(0, a - b) >> 1);
+  const int shift = lead(norm) + k - d - kSkewNormShift - kSkewGuardBits;
+
+  // Prefix sums with four guard bits, then their mean removed
+  std::array<Wide, kLanes> p{};
+  for (int lane = 0; lane + 1 < kLanes; ++lane) {
+    const Wide q = 2 * (a * dr[lane]) - b * dp[lane] - b * dp[lane + 1];
+    p[lane + 1] = sat_word(p[lane] + shift_word(q, shift));
+  }
+  Wide mean = 0;
+  for (const Wide value : p) mean += shift_signed(value, kSkewGuardBits);
+
+  LaneErrors n{};
+  for (int lane = 0; lane < kLanes; ++lane) {
+    n[lane] = shift_signed(sat_word(mean - p[lane]), kSkewGuardBits);
   }
   return n;
 }
 
-LaneErrors skew_errors(const StatSums& sums) {
-  const Mantissas m = mantissas(sums);
-  std::array<Wide, kLanes> b{};
-  for (int lane = 0; lane < kLanes; ++lane) b[lane] = m.mr * Wide{sums.power[lane]};
+// Configuration read by the update
 
-  // Prefix sum of the pair differences, then their mean removed
-  std::array<Wide, kLanes> p{};
-  Wide total = 0;
-  for (int lane = 0; lane + 1 < kLanes; ++lane) {
-    const Wide a = m.mp * Wide{sums.pair[lane]};
-    const Wide q = 2 * a - b[lane] - b[lane + 1];
-    p[lane + 1] = p[lane] + q;
+void read_config(LoopConfig& held, const LoopConfig& now, uint64_t since_start) {
+  if (since_start == kReadTests) {
+    held.loop_enable = now.loop_enable;
+    held.clip_shift = now.clip_shift;
+    held.power_floor = now.power_floor;
+    held.conc_shift = now.conc_shift;
+    held.spread_shift = now.spread_shift;
+    held.nyquist_shift = now.nyquist_shift;
+    held.dc_shift = now.dc_shift;
   }
-  for (const Wide value : p) total += value;
-  const Wide mean = shift_signed(total, 4);
-
-  const int shift = lead(m.mp * (m.mp - m.mr)) + m.e - kSkewNormShift;
-  LaneErrors n{};
-  for (int lane = 0; lane < kLanes; ++lane) n[lane] = shift_signed(mean - p[lane], shift);
-  return n;
+  for (int loop = 0; loop < kLoops; ++loop) {
+    if (since_start == kReadStep[loop]) held.step[loop] = now.step[loop];
+  }
+  if (since_start == kReadMonitors) {
+    held.conv_threshold = now.conv_threshold;
+    held.conv_count = now.conv_count;
+    held.div_threshold = now.div_threshold;
+    held.div_count = now.div_count;
+  }
 }
 
 // Monitors
@@ -254,11 +324,9 @@ LoopResult loop_step(const LaneErrors& errors, const LaneValues& active, int32_t
   std::array<int64_t, kLanes> moved{};
   for (int lane = 0; lane < kLanes; ++lane) {
     for (int i = 0; i < kDitherBits; ++i) lfsr = dither_lfsr_step(lfsr);
-    const Wide error = std::clamp<Wide>(errors[lane], -kErrorLimit, kErrorLimit - 1);
     const int64_t bound = limit;
-    int64_t st = static_cast<int64_t>(
-        std::clamp<Wide>(shift_signed(error + dither(lfsr, shift), static_cast<int>(shift)),
-                         -bound, bound));
+    int64_t st = static_cast<int64_t>(std::clamp<Wide>(
+        shift_signed(errors[lane] + dither(lfsr, shift), static_cast<int>(shift)), -bound, bound));
     if (step.leak_shift != 0) st -= shift_right(active[lane], static_cast<int>(step.leak_shift));
     result.largest_step = std::max<uint32_t>(result.largest_step,
                                              static_cast<uint32_t>(st < 0 ? -st : st));
@@ -338,7 +406,7 @@ bool LoopEngine::reason_open(uint64_t cycle) const {
 void LoopEngine::compute(const Inputs& inputs, CoefBank& bank) {
   const Statistics& stats = *inputs.statistics;
   const uint32_t log_windows = static_cast<uint32_t>(lead(stats.target_windows()));
-  result_ = compute_update(stats.sums(), log_windows, inputs.config, inputs.active, gears_,
+  result_ = compute_update(stats.sums(), log_windows, config_, inputs.active, gears_,
                            update_count_, lfsr_);
 
   // Frozen loops write their active values back
@@ -348,7 +416,6 @@ void LoopEngine::compute(const Inputs& inputs, CoefBank& bank) {
       bank.write_shadow(coef, lane, coef_field(result_.next, coef)[lane]);
     }
   }
-  config_ = inputs.config;
 }
 
 void LoopEngine::commit(uint64_t cycle) {
@@ -364,7 +431,7 @@ void LoopEngine::commit(uint64_t cycle) {
     h.clamped = result_.clamped[loop];
     advance_gear(gears_[loop], config_.step[loop]);
 
-    // Monitors, with the thresholds and counts of the update's start
+    // Monitors, with the thresholds and counts read by the update
     const uint32_t step = result_.largest_step[loop];
     if (monitor_update(h.converged, step < config_.conv_threshold, config_.conv_count)) {
       irq_events_ |= TIC_IRQ_CONVERGED(loop);
@@ -428,17 +495,21 @@ bool LoopEngine::clock(uint64_t cycle, const Inputs& inputs, CoefBank& bank) {
         phase_ = Phase::kStarting;
         last_window_ = stats.last_window();
         start_ = cycle + 1;
-        shadow_until_ = last_window_ + kLoopCommitDelay - 1;
+        shadow_until_ = start_ + kReadMonitors - 1;
         wait_from_ = kNever;
         commit_ = kNever;
         ++updates_started_;
       }
       break;
     case Phase::kStarting:
-      compute(inputs, bank);
-      phase_ = Phase::kComputed;
+      read_config(config_, inputs.config, cycle - start_);
+      if (cycle == start_ + kReadStep[kSkew]) {
+        compute(inputs, bank);
+        phase_ = Phase::kComputed;
+      }
       break;
     case Phase::kComputed:
+      read_config(config_, inputs.config, cycle - start_);
       if (stats.loop_committed()) {
         commit(cycle);
         commit_now = true;

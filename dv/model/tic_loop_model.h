@@ -19,16 +19,31 @@ constexpr int kLoops = 3;
 constexpr uint64_t kUpdateStartDelay = 48;
 constexpr uint64_t kCommitWindowCycles = 4;
 
+// Cycles of the update, counted from its start, in which it reads its
+// configuration fields
+constexpr uint64_t kReadTests = 256;
+constexpr uint64_t kReadStep[] = {1024, 2560, 4096};
+constexpr uint64_t kReadMonitors = 7936;
+
+// Datapath words and the mantissas of the statistics
+constexpr int kWordBits = 20;
+constexpr int kMantissaBits = 15;
+constexpr int kOperandBits = 14;
+
 // Constants of the update tests
-constexpr int64_t kOffsetTestLimit = 2560;  // 40 LSB in offset LSB
+constexpr int64_t kOffsetTestLimit = 20;  // 40 LSB in offset LSB, against a C mantissa of 2^7
+constexpr int kCountMantissaLead = 7;
 
 // The skew loop keeps every lane within 1 ps of the lane mean (2^-18 Ts)
 constexpr int32_t kSkewLimit = 1510;
 constexpr uint32_t kConcBlocksNeeded = 1024;
 constexpr int kConcLogBlocks = 10;
+constexpr int kConcMantissaBits = 18;
+
+// Guard bits of the skew prefix sums
+constexpr int kSkewGuardBits = 4;
 
 // Steps
-constexpr int64_t kErrorLimit = int64_t{1} << 23;
 constexpr uint16_t kDitherSeed = 0xACE1u;
 constexpr int kDitherBits = 16;
 constexpr uint32_t kLastStepMax = 65535;
@@ -84,6 +99,10 @@ struct LoopConfig {
   static LoopConfig from_registers(Read read);
 };
 
+// The fields of `now` that an update reads in cycle u0 + `since_start`
+// go into `held`
+void read_config(LoopConfig& held, const LoopConfig& now, uint64_t since_start);
+
 // Gear count k and learned updates u in the current gear
 struct Gear {
   uint32_t k = 0;
@@ -101,20 +120,37 @@ struct Monitor {
 // rose.
 bool monitor_update(Monitor& monitor, bool hit, uint32_t count);
 
-// Position of the leading one of a positive value; zero for zero
+// Number of bits of a value >= 0 (zero for zero), and the position of its
+// leading one (zero for zero)
+int bits(Wide value);
 int lead(Wide value);
+
+// x for x >= 0 and -x - 1 for x < 0
+Wide mag(Wide value);
 
 // Shift right by `shift`, or left by -shift, rounding towards minus infinity
 Wide shift_signed(Wide value, int shift);
 
-// Sums and mantissas
+// 20-bit words: saturation, and sh(x, k), a right shift for k >= 0 and a
+// left shift that saturates to the word for k < 0
+Wide sat_word(Wide value);
+Wide shift_word(Wide value, int shift);
+
+// Class shifts, mantissas and their sums
 struct Mantissas {
+  int e = 0;  // window products P and R
+  int f = 0;  // lane sums M
+  std::array<Wide, kLanes> p{};
+  std::array<Wide, kLanes> r{};
+  std::array<Wide, kLanes> m{};
   Wide sp = 0;
   Wide sr = 0;
   Wide sm = 0;
-  int e = 0;
-  Wide mp = 0;
-  Wide mr = 0;
+
+  // Deviations from the lane mean, sixteen times
+  Wide dp(int lane) const { return 16 * p[lane] - sp; }
+  Wide dr(int lane) const { return 16 * r[lane] - sr; }
+  Wide dm(int lane) const { return 16 * m[lane] - sm; }
 };
 Mantissas mantissas(const StatSums& sums);
 
@@ -125,7 +161,7 @@ std::array<uint32_t, kLoops> update_reasons(const StatSums& sums, uint32_t log_w
 bool offset_test(const StatSums& sums, const LaneValues& active_offsets);
 bool concentration_test(const StatSums& sums, uint32_t log_windows, uint32_t conc_shift);
 
-// Errors n[l] of each loop before saturation
+// Errors n[l] of each loop, 20-bit words
 LaneErrors offset_errors(const StatSums& sums);
 LaneErrors gain_errors(const StatSums& sums);
 LaneErrors skew_errors(const StatSums& sums);
@@ -183,17 +219,20 @@ UpdateResult compute_update(const StatSums& sums, uint32_t log_windows, const Lo
 // The loop engine of the block, stepped at every clock edge after the
 // statistics.
 //
-// The update starts in cycle n_last + 48 and its results are computed at the
-// edge that ends that cycle, with the configuration, active set and sums of
-// that cycle. The 48 shadow values are written at the same edge. The design
-// may write them in any order up to cycle n_last + 1023, so shadow_open()
-// tells when the SHADOW registers are not fixed. The commit takes effect in
-// cycle a, which the statistics decide, and UPDATE_COUNT, UPDATE_DONE, the
-// health fields with the monitors, their IRQ_STATUS bits and the gear
-// counts take their new values at the edge that ends cycle a.
+// The update starts in cycle u0 = n_last + 48 and reads each configuration
+// field in its own cycle of the update (read_config), as the field stands
+// in that cycle. Its results are computed at the edge that ends cycle
+// u0 + 4096, once the skew loop's fields are read, from the sums and the
+// active set, which cannot change during an update. The 48 shadow values
+// are written at that edge. The design writes them inside the slot of their
+// loop, up to cycle u0 + 7935, so shadow_open() tells when the SHADOW
+// registers are not fixed. The commit takes effect in cycle a, which the
+// statistics decide, and UPDATE_COUNT, UPDATE_DONE, the health fields with
+// the monitors, their IRQ_STATUS bits and the gear counts take their new
+// values at the edge that ends cycle a.
 //
-// REASON reads 9 from the cycle after n_last + 1024 while the commit waits
-// for the snapshot lock. Whether it already reads 9 in cycle n_last + 1024
+// REASON reads 9 from the cycle after n_last + 8192 while the commit waits
+// for the snapshot lock. Whether it already reads 9 in cycle n_last + 8192
 // is not fixed, so reason_open() leaves that one cycle unchecked.
 //
 // The starvation counter counts at every edge that ends a cycle in TRACK
@@ -276,7 +315,7 @@ class LoopEngine {
   uint32_t irq_events_ = 0;
   uint64_t starve_count_ = 0;
   UpdateResult result_;
-  LoopConfig config_;
+  LoopConfig config_;  // fields as the update read them
 
   // Cycles of the update in flight or the last one
   uint64_t last_window_ = 0;

@@ -123,7 +123,7 @@ struct Model::State {
   }
 
   // The loop's commit is known before the edge of its cycle. The word taken
-  // in at that edge can only end an accumulation, whose commit is 1024
+  // in at that edge can only end an accumulation, whose commit is 8192
   // cycles on.
   void show_loop_commit() {
     sequencer.set_loop_commit_due(

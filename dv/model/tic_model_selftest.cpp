@@ -1,5 +1,7 @@
 // Self-test of the reference model against hand calculations
 
+#include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <exception>
@@ -891,36 +893,234 @@ void test_statistics_constant_word() {
 // Loop engine
 
 void test_lead_and_mantissas() {
+  check_equal(tic::bits(0), 0, "bits(0)");
+  check_equal(tic::bits((1 << 14) - 1), 14, "bits(2^14 - 1)");
+  check_equal(tic::bits(1 << 14), 15, "bits(2^14)");
+  check_equal(tic::lead(0), 0, "lead(0)");
   check_equal(tic::lead(1), 0, "lead(1)");
-  check_equal(tic::lead(2), 1, "lead(2)");
   check_equal(tic::lead(3), 1, "lead(3)");
-  check_equal(tic::lead((1 << 18) - 1), 17, "lead(2^18 - 1)");
   check_equal(tic::lead(1 << 18), 18, "lead(2^18)");
+  check_equal(static_cast<long long>(tic::mag(-1)), 0, "mag(-1)");
+  check_equal(static_cast<long long>(tic::mag(-5)), 4, "mag(-5)");
+  check_equal(static_cast<long long>(tic::mag(5)), 5, "mag(5)");
   check_equal(static_cast<long long>(tic::shift_signed(-5, 1)), -3, "-5 >>> 1");
   check_equal(static_cast<long long>(tic::shift_signed(-5, -2)), -20, "-5 shifted by -2");
+  check_equal(static_cast<long long>(tic::shift_word(-5, 1)), -3, "sh(-5, 1)");
+  check_equal(static_cast<long long>(tic::shift_word(3, -2)), 12, "sh(3, -2)");
+  check_equal(static_cast<long long>(tic::shift_word(1 << 18, -1)), (1 << 19) - 1,
+              "sh(2^18, -1) saturates");
+  check_equal(static_cast<long long>(tic::shift_word(-(1 << 18), -1)), -(1 << 19),
+              "sh(-2^18, -1) exact");
+  check_equal(static_cast<long long>(tic::shift_word(-(1 << 18) - 1, -1)), -(1 << 19),
+              "sh(-2^18 - 1, -1) saturates");
+  check_equal(static_cast<long long>(tic::shift_word(-3, -40)), -(1 << 19), "sh(-3, -40)");
 
-  // SP = 2^25 has 26 bits, so E = 1 and both mantissas lose one bit
+  // P = 2^21 and R = -2^20 - 1: the OR 2^21 | 2^20 has 22 bits, e = 8,
+  // p = 2^13, r = floor(-4096.004) = -4097, SP = 2^17, SR = -65552.
+  // M[3] = 2^14 has 15 bits, f = 1, m[3] = 2^13, m[0] = floor(-3 / 2) = -2,
+  // SM = 8190, Dm[3] = 131072 - 8190, Dm[0] = -32 - 8190.
   tic::StatSums sums;
   sums.power.fill(1u << 21);
   sums.pair.fill(-(int64_t{1} << 20) - 1);
-  const tic::Mantissas m = tic::mantissas(sums);
-  check_equal(m.e, 1, "E for SP = 2^25");
-  check_equal(static_cast<long long>(m.mp), 1 << 24, "mP");
-  check_equal(static_cast<long long>(m.mr), -(1 << 23) - 8, "mR floors");
+  sums.lane_sum[3] = 1 << 14;
+  sums.lane_sum[0] = -3;
+  tic::Mantissas m = tic::mantissas(sums);
+  check_equal(m.e, 8, "e of P = 2^21, R = -2^20 - 1");
+  check_equal(static_cast<long long>(m.p[7]), 1 << 13, "p");
+  check_equal(static_cast<long long>(m.r[7]), -4097, "r floors");
+  check_equal(static_cast<long long>(m.sp), 1 << 17, "SP");
+  check_equal(static_cast<long long>(m.sr), -65552, "SR");
+  check_equal(m.f, 1, "f of M = 2^14");
+  check_equal(static_cast<long long>(m.m[0]), -2, "m floors");
+  check_equal(static_cast<long long>(m.sm), 8190, "SM");
+  check_equal(static_cast<long long>(m.dm(3)), 122882, "Dm[3]");
+  check_equal(static_cast<long long>(m.dm(0)), -8222, "Dm[0]");
 
-  // mR saturates at -2^26 for SR = -2^44 with E = 1
-  sums.pair.fill(-(int64_t{1} << 40));
-  check_equal(static_cast<long long>(tic::mantissas(sums).mr), -(1 << 26), "mR saturated");
+  // R = -2^14 has mag 2^14 - 1, so the class keeps e = 0 and r = -2^14
+  sums = tic::StatSums{};
+  sums.pair[2] = -(1 << 14);
+  m = tic::mantissas(sums);
+  check_equal(m.e, 0, "e of R = -2^14");
+  check_equal(static_cast<long long>(m.r[2]), -(1 << 14), "r = -2^14 unshifted");
 
-  // A 44-bit SP gives E = 19
+  // P = 2^40 - 1 has 40 bits, e = 26, p = 2^14 - 1 and SP = 2^18 - 16
   sums.power.fill((uint64_t{1} << 40) - 1);
-  check_equal(tic::mantissas(sums).e, 19, "E for a 44-bit SP");
+  m = tic::mantissas(sums);
+  check_equal(m.e, 26, "e of a 40-bit P");
+  check_equal(static_cast<long long>(m.sp), (1 << 18) - 16, "SP at its largest");
 }
 
+// Second implementation of the update arithmetic, written from the formulas
+// with divisions, maxima and comparisons in place of shifts and ORs
+namespace independent {
+
+using Big = __int128;
+
+Big power_of_two(int k) {
+  Big value = 1;
+  for (int i = 0; i < k; ++i) value *= 2;
+  return value;
+}
+
+Big floor_div(Big x, Big y) {
+  Big q = x / y;
+  if (x % y != 0 && (x < 0) != (y < 0)) --q;
+  return q;
+}
+
+int width(Big x) {
+  int n = 0;
+  while (x >= power_of_two(n)) ++n;
+  return n;
+}
+
+int leading(Big x) { return x >= 1 ? width(x) - 1 : 0; }
+Big magnitude(Big x) { return x < 0 ? -x - 1 : x; }
+Big word(Big x) { return std::min(std::max(x, -power_of_two(19)), power_of_two(19) - 1); }
+
+Big sh(Big x, int k) {
+  if (k >= 0) return floor_div(x, power_of_two(std::min(k, 100)));
+  return word(x * power_of_two(std::min(-k, 60)));
+}
+
+struct Reduced {
+  int e = 0, f = 0;
+  Big p[16], r[16], m[16];
+  Big sp = 0, sr = 0, sm = 0;
+};
+
+Reduced reduce(const tic::StatSums& s) {
+  Reduced x;
+  int products = 0, means = 0;
+  for (int l = 0; l < 16; ++l) {
+    products = std::max({products, width(s.power[l]), width(magnitude(s.pair[l]))});
+    means = std::max(means, width(magnitude(s.lane_sum[l])));
+  }
+  x.e = std::max(0, products - 14);
+  x.f = std::max(0, means - 14);
+  for (int l = 0; l < 16; ++l) {
+    x.p[l] = floor_div(s.power[l], power_of_two(x.e));
+    x.r[l] = floor_div(s.pair[l], power_of_two(x.e));
+    x.m[l] = floor_div(s.lane_sum[l], power_of_two(x.f));
+    x.sp += x.p[l];
+    x.sr += x.r[l];
+    x.sm += x.m[l];
+  }
+  return x;
+}
+
+std::array<Big, 16> offset_errors(const tic::StatSums& s) {
+  const Reduced x = reduce(s);
+  std::array<Big, 16> n{};
+  for (int l = 0; l < 16; ++l) n[l] = sh(16 * x.m[l] - x.sm, leading(s.count) - 1 - x.f);
+  return n;
+}
+
+std::array<Big, 16> gain_errors(const tic::StatSums& s) {
+  const Reduced x = reduce(s);
+  std::array<Big, 16> n{};
+  for (int l = 0; l < 16; ++l) n[l] = sh(x.sp - 16 * x.p[l], leading(x.sp) - 15);
+  return n;
+}
+
+std::array<Big, 16> skew_errors(const tic::StatSums& s) {
+  const Reduced x = reduce(s);
+  const int k = std::max(0, width(x.sp) - 13);
+  const Big a = floor_div(x.sp, power_of_two(k));
+  const Big b = std::min(std::max(floor_div(x.sr, power_of_two(k)), Big{-8192}), Big{8191});
+  int widest = 0;
+  for (int l = 0; l < 16; ++l) {
+    widest = std::max({widest, width(magnitude(16 * x.p[l] - x.sp)),
+                       width(magnitude(16 * x.r[l] - x.sr))});
+  }
+  const int d = std::max(0, widest - 13);
+  Big dp[16], dr[16];
+  for (int l = 0; l < 16; ++l) {
+    dp[l] = floor_div(16 * x.p[l] - x.sp, power_of_two(d));
+    dr[l] = floor_div(16 * x.r[l] - x.sr, power_of_two(d));
+  }
+  const Big norm = a * floor_div(std::max(Big{0}, a - b), 2);
+  const int sq = leading(norm) + k - d - 15;
+  Big prefix[16] = {};
+  for (int l = 0; l < 15; ++l) {
+    prefix[l + 1] = word(prefix[l] + sh(2 * a * dr[l] - b * dp[l] - b * dp[l + 1], sq - 4));
+  }
+  Big mean = 0;
+  for (int l = 0; l < 16; ++l) mean += floor_div(prefix[l], 16);
+  std::array<Big, 16> n{};
+  for (int l = 0; l < 16; ++l) n[l] = floor_div(word(mean - prefix[l]), 16);
+  return n;
+}
+
+bool offset_test(const tic::StatSums& s, const tic::LaneValues& o) {
+  const std::array<Big, 16> n = independent::offset_errors(s);
+  const int kc = leading(s.count);
+  const Big cm = kc >= 7 ? floor_div(s.count, power_of_two(kc - 7))
+                         : Big{s.count} * power_of_two(7 - kc);
+  Big total = 0;
+  for (int l = 0; l < 16; ++l) total += o[l];
+  const Big mo = floor_div(total, 16);
+  for (int l = 0; l < 16; ++l) {
+    const Big sum = floor_div(cm * (o[l] - mo), 128) + n[l];
+    if ((sum < 0 ? -sum : sum) > 20 * cm) return true;
+  }
+  return false;
+}
+
+bool concentration_test(const tic::StatSums& s, int w, int conc_shift) {
+  if (s.blocks != 1024) return false;
+  const Reduced x = reduce(s);
+  int h = std::max(0, width(floor_div(s.block_square, 1024)) - 18);
+  if (h % 2 == 1) ++h;
+  const Big bq = floor_div(s.block_square, power_of_two(10 + h));
+  const Big bs = floor_div(floor_div(s.block_sum, 1024), power_of_two(h / 2));
+  const Big v = bq - bs * bs;
+  return v > sh(x.p[0] + x.p[1] - 2 * x.r[0], w + conc_shift + h + 2 - x.e);
+}
+
+std::array<uint32_t, 3> reasons(const tic::StatSums& s, int w, const tic::LoopConfig& c,
+                                const tic::LaneValues& o) {
+  const Reduced x = reduce(s);
+  const bool clipping = s.clip > floor_div(power_of_two(w), power_of_two(c.clip_shift));
+  const int k = x.e - w - 4;
+  const Big scaled = k >= 0 ? floor_div(c.power_floor, power_of_two(k))
+                            : Big{c.power_floor} * power_of_two(-k);
+  const bool low_power = x.sp < std::min(scaled, power_of_two(19) - 1);
+  const bool tone = independent::offset_test(s, o) ||
+                    independent::concentration_test(s, w, static_cast<int>(c.conc_shift));
+  bool spread = false;
+  for (int l = 0; l < 16; ++l) {
+    const Big limit = floor_div(x.sp, power_of_two(c.spread_shift));
+    const Big dp = 16 * x.p[l] - x.sp;
+    const Big dr = 16 * x.r[l] - x.sr;
+    if ((dp < 0 ? -dp : dp) > limit || (dr < 0 ? -dr : dr) > limit) spread = true;
+  }
+  const bool nyquist = sh(x.sp + x.sr, -static_cast<int>(c.nyquist_shift)) < x.sp;
+  const bool near_dc = sh(x.sp - x.sr, -static_cast<int>(c.dc_shift)) < x.sp;
+  std::array<uint32_t, 3> out{};
+  for (int loop = 0; loop < 3; ++loop) {
+    const std::pair<bool, uint32_t> order[] = {
+        {!((c.loop_enable >> loop) & 1u), 1},  {clipping, 4},
+        {loop != 0 && low_power, 3},          {loop == 0 && tone, 5},
+        {loop != 0 && spread, 6},             {loop == 2 && nyquist, 7},
+        {loop == 2 && near_dc, 8}};
+    out[loop] = 0;
+    for (const auto& test : order) {
+      if (test.first) {
+        out[loop] = test.second;
+        break;
+      }
+    }
+  }
+  return out;
+}
+
+}  // namespace independent
+
 void test_loop_errors() {
-  // Offset: M[0] = 2^20 and the others zero give 16 M - SM of 15 * 2^20 and
-  // -2^20. C = 2^18 normalises exactly (shift 17), C = 3 * 2^16 by 2^16, so
-  // 1.5 times too large.
+  // Offset: M[0] = 2^20 and the others zero. f = 21 - 14 = 7, m[0] = 2^13,
+  // Dm = 15 * 2^13 and -2^13. C = 2^18 shifts by 17 - 1 - 7 = 10, so 120
+  // and -8. C = 3 * 2^16 shifts by 9, 1.5 times too large.
   tic::StatSums sums;
   sums.lane_sum[0] = 1 << 20;
   sums.count = 1u << 18;
@@ -932,7 +1132,16 @@ void test_loop_errors() {
   check_equal(static_cast<long long>(n[0]), 240, "offset error, C = 3 * 2^16");
   check_equal(static_cast<long long>(n[9]), -16, "other lane, C = 3 * 2^16");
 
-  // Gain: SP = 2^30, lane 0 high and lane 1 low by 2^20, shift 15
+  // C = 1 and M[0] = 2^15: f = 2, m[0] = 2^13, shift 0 - 1 - 2 = -3, so
+  // 8 * 122880 saturates at 2^19 - 1 and lane 9 reads 8 * -8192
+  sums.lane_sum[0] = 1 << 15;
+  sums.count = 1;
+  n = tic::offset_errors(sums);
+  check_equal(static_cast<long long>(n[0]), (1 << 19) - 1, "offset error saturated");
+  check_equal(static_cast<long long>(n[9]), -65536, "offset error shifted left");
+
+  // Gain: P = 2^26, lane 0 high and lane 1 low by 2^20. e = 27 - 14 = 13,
+  // p = 8192, 8320, 8064, SP = 2^17, shift 17 - 15 = 2, Dp[0] = 2048.
   sums = tic::StatSums{};
   sums.power.fill(uint64_t{1} << 26);
   sums.power[0] += 1u << 20;
@@ -942,21 +1151,108 @@ void test_loop_errors() {
   check_equal(static_cast<long long>(n[1]), 512, "gain error of the low lane");
   check_equal(static_cast<long long>(n[7]), 0, "gain error of a matched lane");
 
-  // Skew: P = 2^20 and R = 2^19 everywhere, R[3] higher by 2^10. With
-  // u = 2^31, q[l] = -u except q[3] = 15u, p = 0, -u, -2u, -3u, 12u, 11u, .. u,
-  // pm = 72u >>> 4 = 4.5u, and the shift is lead(2^47 - 2^34) - 20 = 26.
+  // P[2] one lower makes p[2] = 8191, SP = 131071 and the shift 1. Dp is
+  // 2049, -2047, -15 and 1, so n = floor(-2049 / 2) = -1025, 1023, 7, -1.
+  sums.power[2] -= 1;
+  n = tic::gain_errors(sums);
+  check_equal(static_cast<long long>(n[0]), -1025, "gain error floors");
+  check_equal(static_cast<long long>(n[1]), 1023, "gain error of the low lane, shift 1");
+  check_equal(static_cast<long long>(n[2]), 7, "gain error of the floored lane");
+  check_equal(static_cast<long long>(n[7]), -1, "gain error of a matched lane, floored");
+
+  // Skew: P = 2^20, R = 2^19, R[3] higher by 2^10. e = 7, p = 8192,
+  // r = 4096 and r[3] = 4104, SP = 2^17, SR = 65544. k = 18 - 13 = 5,
+  // a = 4096, b = 2048. Dp = 0, Dr = -8 and Dr[3] = 120, so d = 0.
+  // N = 4096 * 1024 = 2^22, sq = 22 + 5 - 15 = 12. q = 8192 Dr, t = q >>> 8
+  // = -256 and t[3] = 3840. p = 0, -256, -512, -768, 3072, 2816, .. 256,
+  // pm = sum of p >>> 4 = 1152, e = pm - p and n = e >>> 4.
   sums = tic::StatSums{};
   sums.power.fill(uint64_t{1} << 20);
   sums.pair.fill(int64_t{1} << 19);
   sums.pair[3] += 1 << 10;
   n = tic::skew_errors(sums);
-  const long long want[tic::kLanes] = {144,  176,  208,  240,  -240, -208, -176, -144,
-                                       -112, -80,  -48,  -16,  16,   48,   80,   112};
+  const long long want[tic::kLanes] = {72,  88,  104, 120, -120, -104, -88, -72,
+                                       -56, -40, -24, -8,  8,    24,   40,  56};
   bool skew_ok = true;
   for (int lane = 0; lane < tic::kLanes; ++lane) {
     skew_ok = skew_ok && static_cast<long long>(n[lane]) == want[lane];
   }
   check(skew_ok, "skew errors of one excess pair product");
+
+  // Every error function and update test against the second implementation,
+  // on statistics of random widths that reach every class shift
+  uint64_t seed = 0x9E3779B97F4A7C15ull;
+  auto next = [&seed]() {
+    seed ^= seed << 13;
+    seed ^= seed >> 7;
+    seed ^= seed << 17;
+    return seed;
+  };
+  auto below = [&next](int width) {
+    return width == 0 ? uint64_t{0} : next() & ((uint64_t{1} << width) - 1);
+  };
+  auto spread = [&next, &below](int width, int64_t centre) {
+    const int64_t value = centre + static_cast<int64_t>(below(width)) -
+                          static_cast<int64_t>(below(width));
+    return value;
+  };
+  int error_mismatches = 0;
+  int reason_mismatches = 0;
+  for (int trial = 0; trial < 20000; ++trial) {
+    tic::StatSums s;
+    const int scale = static_cast<int>(next() % 40);
+    const int detail = static_cast<int>(next() % (scale + 1));
+    const double cosine = static_cast<double>(next() % 2001) / 1000.0 - 1.0;
+    const int64_t base = static_cast<int64_t>(below(scale)) | (int64_t{1} << (scale / 2));
+    for (int lane = 0; lane < tic::kLanes; ++lane) {
+      const int64_t power = std::clamp<int64_t>(spread(detail, base), 0,
+                                                (int64_t{1} << 40) - 1);
+      s.power[lane] = static_cast<uint64_t>(power);
+      s.pair[lane] = std::clamp<int64_t>(
+          spread(detail, static_cast<int64_t>(cosine * static_cast<double>(power))),
+          -(int64_t{1} << 40), (int64_t{1} << 40) - 1);
+      s.lane_sum[lane] = std::clamp<int64_t>(spread(static_cast<int>(next() % 31), 0),
+                                             -(int64_t{1} << 30), (int64_t{1} << 30) - 1);
+    }
+    s.count = static_cast<uint32_t>(below(static_cast<int>(next() % 20)));
+    s.clip = static_cast<uint32_t>(below(static_cast<int>(next() % 12)));
+    s.blocks = next() % 4 == 0 ? 1023 : 1024;
+    s.block_square = below(static_cast<int>(next() % 37));
+    s.block_sum = std::clamp<int64_t>(spread(static_cast<int>(next() % 23), 0),
+                                      -(int64_t{1} << 22), (int64_t{1} << 22) - 1);
+    tic::LoopConfig config;
+    config.loop_enable = static_cast<uint32_t>(next() % 8);
+    config.clip_shift = static_cast<uint32_t>(next() % 8);
+    config.power_floor = static_cast<uint32_t>(below(static_cast<int>(next() % 25)));
+    config.conc_shift = static_cast<uint32_t>(next() % 8);
+    config.spread_shift = static_cast<uint32_t>(next() % 8);
+    config.nyquist_shift = static_cast<uint32_t>(next() % 32);
+    config.dc_shift = static_cast<uint32_t>(next() % 32);
+    tic::LaneValues offsets{};
+    for (int32_t& value : offsets) value = static_cast<int32_t>(spread(12, 0) / 2);
+    const int w = 4 + static_cast<int>(next() % 13);
+
+    const tic::LaneErrors got[3] = {tic::offset_errors(s), tic::gain_errors(s),
+                                    tic::skew_errors(s)};
+    const std::array<independent::Big, 16> expected[3] = {
+        independent::offset_errors(s), independent::gain_errors(s),
+        independent::skew_errors(s)};
+    for (int loop = 0; loop < 3; ++loop) {
+      for (int lane = 0; lane < tic::kLanes; ++lane) {
+        if (got[loop][lane] != expected[loop][lane]) ++error_mismatches;
+        if (got[loop][lane] < -(1 << 19) || got[loop][lane] >= (1 << 19)) ++error_mismatches;
+      }
+    }
+    if (tic::update_reasons(s, w, config, offsets) !=
+            independent::reasons(s, w, config, offsets) ||
+        tic::offset_test(s, offsets) != independent::offset_test(s, offsets) ||
+        tic::concentration_test(s, w, config.conc_shift) !=
+            independent::concentration_test(s, w, config.conc_shift)) {
+      ++reason_mismatches;
+    }
+  }
+  check_equal(error_mismatches, 0, "errors against the second implementation");
+  check_equal(reason_mismatches, 0, "update tests against the second implementation");
 }
 
 void test_dither_lfsr() {
@@ -1043,8 +1339,8 @@ void test_loop_step() {
   // clamped. T = -1, so lane 15 gets the 1 of the remainder.
   tic::LoopConfig::Step step;
   tic::LaneErrors errors{};
-  errors[0] = tic::Wide{1} << 40;
-  errors[1] = -(tic::Wide{1} << 40);
+  errors[0] = (1 << 19) - 1;
+  errors[1] = -(1 << 19);
   tic::LaneValues active{};
   active[0] = 4000;
   active[1] = -4000;
@@ -1184,7 +1480,8 @@ void test_starvation() {
 }
 
 void test_update_reasons() {
-  // Matched lanes of a tone near 0.1 fs: P = 2^30, R = P cos w
+  // Matched lanes of a tone near 0.1 fs: P = 2^30, R = P cos w. e = 17,
+  // p = 8192, r = 868657905 >> 17 = 6627, SP = 2^17, SR = 106032.
   tic::StatSums sums;
   sums.power.fill(uint64_t{1} << 30);
   sums.pair.fill(static_cast<int64_t>(0.809 * (1 << 30)));
@@ -1208,7 +1505,8 @@ void test_update_reasons() {
   clipped.clip = 1025;
   check(reasons(clipped, config) == Reasons{4, 4, 4}, "1025 clipped windows freeze");
 
-  // SP >> 16 against the floor of 4096: SP = 2^28 passes, 2^28 - 16 fails
+  // P = 2^24 gives e = 11 and SP = 2^17, the floor 4096 << 5 = 2^17: SP
+  // passes. One P lower makes p[3] = 8191 and SP = 2^17 - 1.
   tic::StatSums quiet = sums;
   quiet.power.fill(uint64_t{1} << 24);
   quiet.pair.fill(static_cast<int64_t>(0.809 * (1 << 24)));
@@ -1216,35 +1514,54 @@ void test_update_reasons() {
   quiet.power[3] -= 1;
   check(reasons(quiet, config)[1] == 3, "power below the floor");
 
-  // Offset test: lane 0 estimate 2 (16 M - SM) / C against 40 LSB
+  // The floor saturates at 2^19 - 1 before the compare: with e = 0 and
+  // W = 12 it is 4096 << 16, so even the largest SP is low power
+  tic::StatSums small = sums;
+  small.power.fill((1u << 14) - 1);
+  small.pair.fill(0);
+  check(reasons(small, config)[1] == 3, "floor saturated to the word");
+
+  // Offset test with C = 200000: lead 17, cm = 200000 >> 10 = 195, limit
+  // 20 cm = 3900. M[0] = 8323 * 2^11 has 25 bits, f = 11, m[0] = 8323,
+  // Dm[0] = 15 * 8323 = 124845, n0 = 124845 >>> (17 - 1 - 11) = 3901.
+  // One less in M[0] gives m[0] = 8322 and n0 = 124830 >>> 5 = 3900.
   tic::StatSums offset = sums;
-  offset.lane_sum[0] = 17066666;  // 2 * 15 * M = 511999980 against 512e6
-  check(reasons(offset, config)[0] == 0, "offset estimate inside 2560");
-  offset.lane_sum[0] = 17066667;
-  check(reasons(offset, config)[0] == 5, "offset estimate past 2560");
-  offset.lane_sum[0] = -17066667;
-  check(reasons(offset, config)[0] == 5, "negative offset estimate past 2560");
+  offset.lane_sum[0] = 8323 * 2048;
+  check(reasons(offset, config)[0] == 5, "offset estimate past 20 cm");
+  offset.lane_sum[0] = 8323 * 2048 - 1;
+  check(reasons(offset, config)[0] == 0, "offset estimate at 20 cm");
+
+  // Negative: M[0] = -8320 * 2^11 gives Dm[0] = -124800 and n0 = -3900,
+  // one less floors m[0] to -8321 and n0 to floor(-124815 / 32) = -3901
+  offset.lane_sum[0] = -8320 * 2048;
+  check(reasons(offset, config)[0] == 0, "negative offset estimate at 20 cm");
+  offset.lane_sum[0] = -8320 * 2048 - 1;
+  check(reasons(offset, config)[0] == 5, "negative offset estimate past 20 cm");
   tic::LaneValues held{};
-  held[0] = 1;  // C * o[0] brings the estimate back by 2e5
+  held[0] = 1;  // (195 * 1) >>> 7 = 1 brings -3901 back to -3900
   check(tic::update_reasons(offset, 12, config, held)[0] == 0, "active offset counted");
 
-  // A common offset of 50 LSB (3200) in every lane is no lane error, while
-  // 50 LSB in one lane against a mean of 3 is
+  // A common offset of 50 LSB (3200) in every lane is no lane error. One
+  // lane at 2731 against mo = 170 gives (195 * 2561) >>> 7 = 3901 and fires,
+  // 2730 gives (195 * 2560) >>> 7 = 3900 and does not.
   tic::LaneValues common{};
   common.fill(3200);
   check(tic::update_reasons(sums, 12, config, common)[0] == 0, "common offset of 50 LSB");
   common.fill(0);
-  common[4] = 3200;
-  check(tic::update_reasons(sums, 12, config, common)[0] == 5, "one lane 50 LSB off the mean");
-  common[4] = 2600;  // mean 2600 >> 4 = 162, 2438 inside 2560
+  common[4] = 2731;
+  check(tic::update_reasons(sums, 12, config, common)[0] == 5, "one lane 40 LSB off the mean");
+  common[4] = 2730;
   check(tic::update_reasons(sums, 12, config, common)[0] == 0, "one lane inside 40 LSB of the mean");
 
-  // Spread: 16 P[5] - SP = 15 * 2^28 against SP >> 3 = 2^31 + 2^25
+  // Spread: P[5] = 2^30 + 2^28 gives p[5] = 10240, SP = 133120 and
+  // Dp[5] = 30720 against SP >> 3 = 16640
   tic::StatSums spread = sums;
   spread.power[5] += uint64_t{1} << 28;
   check(reasons(spread, config) == Reasons{0, 6, 6}, "spread of one lane power");
 
-  // Near fs/2 and near DC against SP = 2^34
+  // Near fs/2: r = floor(-1063004405 / 2^17) = -8111, SR = -129776,
+  // (SP + SR) << 6 = 82944 < SP. Near DC: r = 8183, SR = 130928,
+  // (SP - SR) << 8 = 36864 < SP.
   tic::StatSums nyquist = sums;
   nyquist.pair.fill(-static_cast<int64_t>(0.99 * (1 << 30)));
   check(reasons(nyquist, config) == Reasons{0, 0, 7}, "near fs/2");
@@ -1252,18 +1569,31 @@ void test_update_reasons() {
   dc.pair.fill(static_cast<int64_t>(0.999 * (1 << 30)));
   check(reasons(dc, config) == Reasons{0, 0, 8}, "near DC");
 
-  // Concentration: V = 4 - 0 and X = 64 >> 2 = 16, 4V = 16 does not fire,
-  // V = 5 does
+  // Concentration: BQ = 4 << 10 gives h = 0, bq = 4, V = 4. p[0] = p[1] =
+  // 8192 and r[0] = (2^30 - 2^17) >> 17 = 8191, so X = 2 and the shift is
+  // 12 + 2 + 0 + 2 - 17 = -1: V > 4 fires only from BQ = 5 << 10.
   tic::StatSums conc = sums;
   conc.blocks = 1024;
   conc.block_square = 4 << 10;
   conc.power[0] = conc.power[1] = uint64_t{1} << 30;
   conc.pair[0] = (int64_t{1} << 30) - (int64_t{32} << 12);
-  check(!tic::concentration_test(conc, 12, 2), "4V equal to X >> 2");
+  check(!tic::concentration_test(conc, 12, 2), "V equal to sh(X, -1)");
   conc.block_square = 5 << 10;
-  check(tic::concentration_test(conc, 12, 2), "4V above X >> 2");
+  check(tic::concentration_test(conc, 12, 2), "V above sh(X, -1)");
   conc.blocks = 1023;
   check(!tic::concentration_test(conc, 12, 2), "fewer than 1024 blocks");
+
+  // With BQ = 66560 << 18, BQ >> 10 has 25 bits and h = 7 rounds up to 8:
+  // bq = 66560, bs = (-2^22 >>> 10) >>> 4 = -256, V = 66560 - 65536 = 1024.
+  // R[0] = -2^30 makes r[0] = -8192 and X = 32768, CONC_SHIFT 0 shifts it by
+  // 12 + 0 + 8 + 2 - 17 = 5 to 1024.
+  conc.blocks = 1024;
+  conc.pair[0] = -(int64_t{1} << 30);
+  conc.block_sum = -(int64_t{1} << 22);
+  conc.block_square = uint64_t{66560} << 18;
+  check(!tic::concentration_test(conc, 12, 0), "V equal to X >> 5, h = 8");
+  conc.block_square += uint64_t{1} << 18;
+  check(tic::concentration_test(conc, 12, 0), "V above X >> 5, h = 8");
 }
 
 // One update at W = 13 on a constant word x = k - 8, so C = 2^18 and the
@@ -1304,7 +1634,7 @@ bool offsets_stepped(Bench& bench, uint32_t base) {
 void test_update_port_level() {
   Bench bench;
   const uint64_t n_last = enter_constant_update(bench);
-  const uint64_t a = n_last + 1024;
+  const uint64_t a = n_last + 8192;
 
   bench.idle(static_cast<int>(n_last + 47 - bench.now()));
   check(!bench.model.loop().busy(), "update not busy in n_last + 47");
@@ -1336,7 +1666,7 @@ void test_update_port_level() {
 // held to a+5, so its shadow reload comes after the commit and keeps it.
 void test_update_commit_cycle_hold() {
   Bench bench;
-  const uint64_t a = enter_constant_update(bench) + 1024;
+  const uint64_t a = enter_constant_update(bench) + 8192;
   bench.idle(static_cast<int>(a - 1 - bench.now()));
   const Transfer soft_reset = bench.write(kCmd, 1u << 1);
   check_equal(static_cast<long long>(soft_reset.done), static_cast<long long>(a + 5),
@@ -1344,6 +1674,48 @@ void test_update_commit_cycle_hold() {
   check(offsets_stepped(bench, 0x200), "active offsets stepped after SOFT_RESET in a");
   check(offsets_stepped(bench, 0x100), "shadow offsets reloaded with the stepped values");
   check_equal(bench.read(0x070).rdata, 0, "UPDATE_COUNT cleared by the soft reset");
+}
+
+// Configuration read in the named cycles of the update, u0 = n_last + 48.
+// A write that completes in cycle c - 1 is seen by a read in cycle c, one
+// that completes in c is not. The early run completes LOOP_ENABLE 5 in
+// u0 + 255, SHIFT_START 2 in u0 + 1023 and CONV_CFG (threshold 241, count 1)
+// in u0 + 7935: the gain loop shows REASON 1, the offsets step by
+// (4 (16 x + 8) + d) >>> 2 = 16 x + 8 and the largest step of 120 sets
+// CONVERGED. The late run completes each one cycle later and sees none:
+// REASON 3, steps of 32 x + 16 and no CONVERGED.
+void test_update_named_cycles() {
+  for (const uint64_t late : {uint64_t{0}, uint64_t{1}}) {
+    Bench bench;
+    const uint64_t n_last = enter_constant_update(bench);
+    const uint64_t u0 = n_last + 48;
+    auto write_done_in = [&bench](uint64_t cycle, uint32_t addr, uint32_t data) {
+      bench.idle(static_cast<int>(cycle - 1 - bench.now()));
+      check_equal(static_cast<long long>(bench.write(addr, data).done),
+                  static_cast<long long>(cycle), "write completes in the chosen cycle");
+    };
+    write_done_in(u0 + 255 + late, 0x020, 13 | (5u << 8));
+    write_done_in(u0 + 1023 + late, 0x024, 0x00040602u);
+    write_done_in(u0 + 7935 + late, 0x058, 241 | (1u << 16));
+    bench.idle(static_cast<int>(n_last + 8192 + 8 - bench.now()));
+    check_equal(bench.read(0x070).rdata, 1, "one update committed");
+
+    bool stepped = true;
+    for (int k = 0; k < kLanes; ++k) {
+      const int32_t want = late ? 32 * (k - 8) + 16 : 16 * (k - 8) + 8;
+      stepped = stepped && bench.read(0x200 + 4 * k).rdata == static_cast<uint32_t>(want);
+    }
+    check(stepped, late ? "SHIFT_START completed in u0 + 1024 not seen"
+                        : "SHIFT_START completed in u0 + 1023 seen");
+    const uint32_t gain = bench.read(0x064).rdata;
+    check_equal((gain & TIC_HEALTH_REASON_MASK) >> TIC_HEALTH_REASON_LSB, late ? 3 : 1,
+                late ? "LOOP_ENABLE completed in u0 + 256 not seen"
+                     : "LOOP_ENABLE completed in u0 + 255 seen");
+    const uint32_t offset = bench.read(0x060).rdata;
+    check_equal((offset & TIC_HEALTH_CONVERGED) != 0, late ? 0 : 1,
+                late ? "CONV_CFG completed in u0 + 7936 not seen"
+                     : "CONV_CFG completed in u0 + 7935 seen");
+  }
 }
 
 }  // namespace
@@ -1380,6 +1752,7 @@ int main() {
     test_update_reasons();
     test_update_port_level();
     test_update_commit_cycle_hold();
+    test_update_named_cycles();
   } catch (const std::exception& error) {
     std::printf("FAIL: %s\n", error.what());
     return 1;

@@ -307,7 +307,7 @@ void Statistics::clock(uint64_t cycle, const Inputs& inputs) {
     rx_before_ = false;
   }
 
-  // The loop commit, in the first cycle from n_last + 1024 in which
+  // The loop commit, in the first cycle from n_last + 8192 in which
   // STATUS.SNAP_LOCK reads 0
   const bool loop_commit = loop_commit_due(cycle, inputs.snap_lock);
   loop_committed_ = loop_commit;

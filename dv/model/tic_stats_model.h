@@ -46,7 +46,7 @@ constexpr uint64_t kConcDelay = 40;
 constexpr uint64_t kWindowDelay = 48;
 
 // Commit of the loop engine, counted from the last window
-constexpr uint64_t kLoopCommitDelay = 1024;
+constexpr uint64_t kLoopCommitDelay = 8192;
 
 // A STAT_P or STAT_R read completes at most this many cycles after its
 // access phase starts

@@ -166,7 +166,7 @@ void LoopRun::finish_update() {
 std::array<uint32_t, tic::kLoops> LoopRun::check_update(const std::string& what) {
   ++updates;
   const tic::CoefSet before = active;
-  const MonitorConfig monitors = monitors_at(engine().update_start());
+  const MonitorConfig monitors = monitors_at(engine().update_start() + tic::kReadMonitors);
   const MonitorFields conv = monitor_fields(monitors.conv);
   const MonitorFields div = monitor_fields(monitors.div);
   const uint32_t count = host.read(TIC_REG_UPDATE_COUNT);

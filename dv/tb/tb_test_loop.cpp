@@ -66,7 +66,7 @@ void test_loop_disable(Bench& bench) {
   run.report("loop_disable");
 }
 
-// The snapshot lock held across n_last + 1024 delays the commit to the
+// The snapshot lock held across n_last + 8192 delays the commit to the
 // first cycle in which SNAP_LOCK reads 0 again
 void test_loop_snapshot(Bench& bench) {
   Env& env = bench.env;
@@ -130,7 +130,8 @@ void test_loop_soft_reset(Bench& bench) {
 
   const uint64_t n_last = run.run_to_last_window();
   bench.apb.gap_max = 0;
-  bench.apb.start_at = n_last + tic::kUpdateStartDelay + env.uniform(0, 900);
+  bench.apb.start_at =
+      n_last + tic::kUpdateStartDelay + env.uniform(0, tic::kLoopCommitDelay - 124);
   const ApbResult soft = bench.host.command(TIC_CMD_SOFT_RESET);
   bench.apb.gap_max = 3;
   const uint64_t acted = soft.done + 1;
@@ -208,7 +209,8 @@ void test_loop_mode_pending(Bench& bench) {
 
   // Some requests fall in the commit window and are held until a+5
   const uint64_t setup = env.chance(0.3) ? a + env.uniform(0, 3)
-                                         : n_last + tic::kUpdateStartDelay + env.uniform(0, 970);
+                                         : n_last + tic::kUpdateStartDelay +
+                                               env.uniform(0, tic::kLoopCommitDelay - 54);
   bench.apb.start_at = setup;
   const ApbResult request = bench.host.write(TIC_REG_MODE_REQ, away);
   const bool in_window = setup + 1 >= a + 1 && setup + 1 <= a + 4;
@@ -386,8 +388,8 @@ struct FreezeCase {
 // inside the concentration detector's reach and far from the spread test's.
 // Lane 5 sampled 0.15 periods late at 0.40 fs moves its two pair products by
 // about 0.22 of the mean power, over the spread limit of 1/8, and leaves the
-// lane powers alone. An 8 LSB tone keeps SP under 2^25, so E = 0 and the
-// mantissas take SP and SR unshifted.
+// lane powers alone. An 8 LSB tone keeps every P near 2^19, so the scaled
+// power floor is a left shift that saturates to the 20-bit word.
 constexpr double kToneLevel = 0.89 * 2047.0;
 const FreezeCase kFreezeCases[] = {
     {"k_fs16", 3.0 / 16.0, kToneLevel, {{5, 6, 6}}},

@@ -275,11 +275,13 @@ void test_monitor_quiet(Bench& bench) {
                 converged_at[loop], largest[loop]);
   }
 
-  // A CONV_CFG write during an update moves no flag, and the update keeps
-  // the threshold it started with. No step is below a threshold of 0, so
-  // the next update clears every CONVERGED, with no interrupt.
+  // A CONV_CFG write during an update moves no flag, and an update that has
+  // already read its monitor fields keeps them. No step is below a
+  // threshold of 0, so the next update clears every CONVERGED, with no
+  // interrupt.
   const uint64_t n_last = run.run_to_last_window();
-  run.apb.start_at = n_last + tic::kUpdateStartDelay + env.uniform(1, 900);
+  run.apb.start_at =
+      n_last + tic::kUpdateStartDelay + tic::kReadMonitors + env.uniform(0, 150);
   run.write_monitors(monitor_register(0, 4), TIC_RESET_DIV_CFG);
   for (int loop = 0; loop < tic::kLoops; ++loop) {
     if (!converged(run.host.read(kHealthRegs[loop]))) fail("CONVERGED moved by a CONV_CFG write");
@@ -492,7 +494,7 @@ void test_starve(Bench& bench) {
   const uint64_t a = env.model.statistics().last_window() + tic::kLoopCommitDelay;
   env.step(a + 2 - env.cycle());
   source.rx_open = false;
-  if (env.model.loop().commit_cycle() != a) fail("loop commit not in n_last + 1024");
+  if (env.model.loop().commit_cycle() != a) fail("loop commit not in n_last + 8192");
   if (rises.size() != checked) fail("STARVED during the accumulation");
   expect_event(a + period, "event after the loop commit");
 

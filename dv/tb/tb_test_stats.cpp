@@ -740,13 +740,10 @@ void test_stats_conc_short(Bench& bench) {
     }
 
     // With J < 1024 only the offset test may freeze the offset loop
-    bool offset_test = false;
-    const int64_t c = words;
-    for (int lane = 0; lane < tic::kLanes; ++lane) {
-      const int64_t estimate =
-          c * coef_value(run.active, tic::kOffset, lane) + 2 * (16 * lane_sums[lane] - total);
-      if (std::llabs(estimate) > c * 2560) offset_test = true;
-    }
+    tic::StatSums read_back;
+    read_back.count = words;
+    for (int lane = 0; lane < tic::kLanes; ++lane) read_back.lane_sum[lane] = lane_sums[lane];
+    const bool offset_test = tic::offset_test(read_back, run.active.offset);
     run.finish_update();
     const std::array<uint32_t, tic::kLoops> health = run.check_update(what);
     const uint32_t reason = field(health[0], TIC_HEALTH_REASON_LSB, 4);
