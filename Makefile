@@ -120,6 +120,26 @@ $(STATS_UNIT_BIN): $(RTL_F) $(RTL_SRC) $(CHECKERS_F) $(CHECKERS_SRC) $(STATS_UNI
 	  $(COVERAGE_FLAGS) lint/verilator.vlt -f $(RTL_F) -f $(CHECKERS_F) $(STATS_UNIT)/tic_stats_unit.sv \
 	  $(abspath $(STATS_UNIT_CPP))
 
+# Unit bench of the loop engine, built with the checkers bound and the
+# reference model linked in
+
+LOOP_UNIT := dv/unit/tic_loop
+LOOP_UNIT_DIR := $(BUILD)/unit/tic_loop
+LOOP_UNIT_BIN := $(LOOP_UNIT_DIR)/Vtic_loop_unit
+LOOP_UNIT_CPP := $(wildcard $(LOOP_UNIT)/*.cpp)
+LOOP_UNIT_LIST := $(LOOP_UNIT)/testlist.txt
+
+$(LOOP_UNIT_BIN): $(RTL_F) $(RTL_SRC) $(CHECKERS_F) $(CHECKERS_SRC) $(LOOP_UNIT)/tic_loop_unit.sv \
+  $(LOOP_UNIT_CPP) $(wildcard $(LOOP_UNIT)/*.h) $(MODEL_CPP) $(CPP_HEADERS) lint/verilator.vlt \
+  $(filter %.vlt,$(COVERAGE_FLAGS))
+	@mkdir -p $(LOOP_UNIT_DIR)
+	verilator --cc --exe --build --assert -Wall --x-assign unique --x-initial unique \
+	  --quiet -j $(JOBS) --Mdir $(LOOP_UNIT_DIR) --top-module tic_loop_unit \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/$(LOOP_UNIT) -I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
+	  $(COVERAGE_FLAGS) lint/verilator.vlt -f $(RTL_F) -f $(CHECKERS_F) $(LOOP_UNIT)/tic_loop_unit.sv \
+	  $(abspath $(LOOP_UNIT_CPP) $(MODEL_CPP))
+
 # Tests
 #
 # The closing line counts the model self-test, every line of the testlist
@@ -192,23 +212,29 @@ test_lines = sed -e 's/\#.*//' -e 's/[[:space:]]*$$//' -e '/^$$/d' $(1) > $(2) &
 check_known_issues = if [ -f $(KNOWN_ISSUES) ] && grep -v '^[[:space:]]*$$' $(KNOWN_ISSUES) \
   | grep -v '\#[[:space:]]*[^[:space:]]'; then echo "test: every known issue needs a reason after '\#'"; exit 1; fi
 
-STATS_UNIT_RUN := $(STATS_UNIT_DIR)/run
+UNIT_RUN := $(BUILD)/unit/run
 
-unit: $(STATS_UNIT_BIN)
-	@rm -rf $(STATS_UNIT_RUN)
-	@mkdir -p $(STATS_UNIT_RUN)
+unit: $(STATS_UNIT_BIN) $(LOOP_UNIT_BIN)
+	@rm -rf $(UNIT_RUN)
+	@mkdir -p $(UNIT_RUN)
 	@$(call check_known_issues)
-	@$(call test_lines,$(STATS_UNIT_LIST),$(STATS_UNIT_RUN)/lines.txt)
-	@TEST_BIN=$(STATS_UNIT_BIN) TEST_LOGS=$(STATS_UNIT_RUN) xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ \
-	  < $(STATS_UNIT_RUN)/lines.txt | tee $(STATS_UNIT_RUN)/results.txt
-	@bash -c "$$count_results" _ $(STATS_UNIT_RUN)/results.txt
+	@$(call test_lines,$(STATS_UNIT_LIST),$(UNIT_RUN)/stats_unit_lines.txt)
+	@$(call test_lines,$(LOOP_UNIT_LIST),$(UNIT_RUN)/loop_unit_lines.txt)
+	@{ \
+	  TEST_BIN=$(STATS_UNIT_BIN) TEST_LOGS=$(UNIT_RUN) xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ \
+	    < $(UNIT_RUN)/stats_unit_lines.txt; \
+	  TEST_BIN=$(LOOP_UNIT_BIN) TEST_LOGS=$(UNIT_RUN) xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ \
+	    < $(UNIT_RUN)/loop_unit_lines.txt; \
+	} | tee $(UNIT_RUN)/results.txt
+	@bash -c "$$count_results" _ $(UNIT_RUN)/results.txt
 
-test: $(TB_BIN) $(SELFTEST_BIN) $(STATS_UNIT_BIN)
+test: $(TB_BIN) $(SELFTEST_BIN) $(STATS_UNIT_BIN) $(LOOP_UNIT_BIN)
 	@rm -rf $(TEST_DIR) $(ORACLE_DIR)
 	@mkdir -p $(TEST_DIR)
 	@$(call check_known_issues)
 	@$(call test_lines,$(TESTLIST),$(TEST_DIR)/lines.txt)
 	@$(call test_lines,$(STATS_UNIT_LIST),$(TEST_DIR)/stats_unit_lines.txt)
+	@$(call test_lines,$(LOOP_UNIT_LIST),$(TEST_DIR)/loop_unit_lines.txt)
 	@{ \
 	  sweep_log=$(TEST_DIR)/sweep.log; \
 	  { timeout -k 10 $(SWEEP_TIMEOUT) $(SWEEP) --work $(TEST_DIR)/sweep --jobs 2 --cases $(SWEEP_TEST_CASES) \
@@ -219,6 +245,8 @@ test: $(TB_BIN) $(SELFTEST_BIN) $(STATS_UNIT_BIN)
 	  TEST_BIN=$(TB_BIN) TEST_LOGS=$(TEST_DIR) xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ < $(TEST_DIR)/lines.txt; \
 	  TEST_BIN=$(STATS_UNIT_BIN) TEST_LOGS=$(TEST_DIR) xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ \
 	    < $(TEST_DIR)/stats_unit_lines.txt; \
+	  TEST_BIN=$(LOOP_UNIT_BIN) TEST_LOGS=$(TEST_DIR) xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ \
+	    < $(TEST_DIR)/loop_unit_lines.txt; \
 	  log=$(TEST_DIR)/oracle.log rc=0; \
 	  timeout -k 10 $(TEST_TIMEOUT) python3 dv/pymodel/oracle.py --sim $(TB_BIN) --work $(ORACLE_DIR) --known $(KNOWN_ISSUES) > $$log 2>&1 || rc=$$?; \
 	  closing=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 || true); \
@@ -238,9 +266,9 @@ test: $(TB_BIN) $(SELFTEST_BIN) $(STATS_UNIT_BIN)
 
 # Coverage
 #
-# Copies of the harness and of the statistics unit bench are built with line
+# Copies of the harness and of both unit benches are built with line
 # and user coverage (Verilator's line coverage also instruments every if,
-# else and case arm and both arms of ?:) and run every line of both test
+# else and case arm and both arms of ?:) and run every line of the test
 # lists, each run into its own data file. The report merges the passing
 # runs, applies the exclusions and checks the line and branch totals of the
 # RTL and every cover property against the known issues.
@@ -248,6 +276,7 @@ test: $(TB_BIN) $(SELFTEST_BIN) $(STATS_UNIT_BIN)
 COV_DIR := $(BUILD)/coverage
 COV_TB_DIR := $(COV_DIR)/tb
 COV_UNIT_DIR := $(COV_DIR)/unit
+COV_LOOP_UNIT_DIR := $(COV_DIR)/loop_unit
 COV_RUN := $(COV_DIR)/run
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
@@ -259,16 +288,21 @@ coverage:
 	@$(MAKE) --no-print-directory tb TB_DIR=$(COV_TB_DIR) COVERAGE_FLAGS="$(COV_FLAGS)"
 	@$(MAKE) --no-print-directory $(COV_UNIT_DIR)/Vtic_stats_unit STATS_UNIT_DIR=$(COV_UNIT_DIR) \
 	  COVERAGE_FLAGS="$(COV_FLAGS)"
+	@$(MAKE) --no-print-directory $(COV_LOOP_UNIT_DIR)/Vtic_loop_unit LOOP_UNIT_DIR=$(COV_LOOP_UNIT_DIR) \
+	  COVERAGE_FLAGS="$(COV_FLAGS)"
 	@rm -rf $(COV_RUN)
 	@mkdir -p $(COV_RUN)/data
 	@$(call check_known_issues)
 	@$(call test_lines,$(TESTLIST),$(COV_RUN)/lines.txt)
 	@$(call test_lines,$(STATS_UNIT_LIST),$(COV_RUN)/stats_unit_lines.txt)
+	@$(call test_lines,$(LOOP_UNIT_LIST),$(COV_RUN)/loop_unit_lines.txt)
 	@{ \
 	  TEST_BIN=$(COV_TB_DIR)/Vtic_top TEST_LOGS=$(COV_RUN) TEST_COVERAGE=$(COV_RUN)/data \
 	    xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ < $(COV_RUN)/lines.txt; \
 	  TEST_BIN=$(COV_UNIT_DIR)/Vtic_stats_unit TEST_LOGS=$(COV_RUN) TEST_COVERAGE=$(COV_RUN)/data \
 	    xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ < $(COV_RUN)/stats_unit_lines.txt; \
+	  TEST_BIN=$(COV_LOOP_UNIT_DIR)/Vtic_loop_unit TEST_LOGS=$(COV_RUN) TEST_COVERAGE=$(COV_RUN)/data \
+	    xargs -L 1 -P $(JOBS) bash -c "$$run_test" _ < $(COV_RUN)/loop_unit_lines.txt; \
 	} | tee $(COV_RUN)/results.txt
 	@tests=0; bash -c "$$count_results" _ $(COV_RUN)/results.txt || tests=$$?; \
 	report=0; python3 dv/coverage/report.py --results $(COV_RUN)/results.txt --data $(COV_RUN)/data \
