@@ -487,9 +487,10 @@ Unit testbenches
 ----------------
 
 A unit testbench drives one unit through its own ports, with the bound
-checkers on and random initial state, and checks it against sums that the
-C++ driver computes from its own stimulus. ``make unit`` builds and runs them
-alone.
+checkers on and random initial state. The statistics engine is checked
+against sums that the C++ driver computes from its own stimulus, and the loop
+engine against the reference model's update functions. ``make unit`` builds
+and runs both alone.
 
 .. list-table::
    :header-rows: 1
@@ -510,6 +511,71 @@ alone.
        products are checked. Restarts (also with a window still in flight),
        soft reset, leaving TRACK and ``rst_n`` in mid-accumulation, and zero
        sums before the first window, are covered as well.
+   * - ``tic_loop``
+     - The bench plays the statistics engine (``done`` from n_last + 42, the
+       lane RAM and the multiplier), the lane sums and the concentration
+       detector, the sequencer with the bank and the snapshot lock, and the
+       configuration. Each update draws statistics, a configuration and
+       often a new active set, and compresses the accumulation to a few
+       dozen cycles, so about a hundred updates run per second. The expected
+       engine follows the reference model's ``compute_update``, monitors and
+       gear schedule with the model's timing constants. Every cycle it checks
+       HEALTH, UPDATE_COUNT, GEAR, UPDATE_BUSY, the mode hold, the commit
+       request and the three event outputs, and in the cycle the commit is
+       due all 48
+       shadow values, each of which must have been written during the
+       update.
+
+The tests of the loop engine's unit bench are below. Statistics come from a
+synthetic tone or band noise with random lane mismatch, or are set to an
+extreme. A mismatch prints the update, its statistics, configuration,
+active set and expected result, and a watchdog fails an update that has not
+committed 16 cycles after it was due. Two checks can be left out by name for
+a known issue of the engine: ``+waive=reason_commit`` leaves REASON open in
+a commit cycle after a wait and in one refused by a soft reset, and
+``+waive=busy_soft_reset`` leaves UPDATE_BUSY and the mode hold open in
+cycle n_last + 48 when a soft reset acts at its end. One line of each test
+concerned runs without them and is listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it shows
+   * - ``loop_unit_random``
+     - 400 updates of mixed statistics (tone, noise, large mismatch, low
+       power, clipping, spread, fs/2, DC, tones on k·fs/16, concentration,
+       zero sums, full scale) and configurations with every field also at
+       its ends (GEAR_UPDATES 0 and 255, LEAK_SHIFT up to 31, SHIFT above 16,
+       STEP_MAX 0 and 65535, thresholds and counts 0 and 255). The
+       configuration changes after the update starts and LOG_WINDOWS during
+       the accumulation. Some updates wait for a snapshot lock, and some
+       accumulations are long against a small STARVE_LIMIT, so STARVED fires
+   * - ``loop_unit_saturate``
+     - 300 learned updates, so that UPDATES and both monitor runs reach 255
+       with counts of 255, then 40 updates whose gain step exceeds 65,535
+       (SHIFT 0, STEP_MAX 65535 and leakage), so LAST_STEP saturates while
+       the divergence monitor sees the full step
+   * - ``loop_unit_extremes``
+     - Zero power (also with POWER_FLOOR 0), C = 0, every port at the end of
+       its width, full-scale tones at W = 16, clip counts over the limit,
+       huge spreads, J = 1024 with concentration, and the freezing cases,
+       with large STEP_MAX and random shifts
+   * - ``loop_unit_freeze_reasons``
+     - Each freezing test in turn with random LOOP_ENABLE, then TRACK left
+       (REASON 2), sometimes before n_last + 48 so that the accumulation is
+       discarded, and a restore commit out of TRACK that sets the gears
+   * - ``loop_unit_snapshot_wait``
+     - Snapshot locks over the commit cycle, taken in it, released just
+       before it or in it, long locks, and CRC walks that refuse the bank's
+       read port during the update: REASON 9 while the commit waits and the
+       commit in the first cycle without the lock
+   * - ``loop_unit_soft_reset``
+     - Soft resets in the commit cycle (also after a wait), while the commit
+       waits, during the computation and around n_last + 48: the update
+       discarded, UPDATE_COUNT, GEAR and HEALTH cleared and the next update
+       computed from the reset dither state
 
 Bound checkers
 --------------
@@ -754,9 +820,9 @@ of every test.
 Coverage
 --------
 
-``make coverage`` builds a second copy of the harness and of the statistics
-unit testbench with Verilator's line and user coverage, runs every line of
-both test lists against them and merges the runs that pass. Line coverage in
+``make coverage`` builds a second copy of the harness and of both unit
+testbenches with Verilator's line and user coverage, runs every line of the
+test lists against them and merges the runs that pass. Line coverage in
 Verilator also places a point on every if, else and case arm, the implicit
 else included, and on both arms of every ``?:``, so we report the lines and
 these arms (branches) of every RTL file. The line and branch totals must each
