@@ -522,9 +522,8 @@ and runs both alone.
        gear schedule with the model's timing constants. Every cycle it checks
        HEALTH, UPDATE_COUNT, GEAR, UPDATE_BUSY, the mode hold, the commit
        request and the three event outputs, and in the cycle the commit is
-       due all 48
-       shadow values, each of which must have been written during the
-       update.
+       due all 48 shadow values, each of which must have been written during
+       the update.
 
 The tests of the loop engine's unit bench are below. Statistics come from a
 synthetic tone or band noise with random lane mismatch, or are set to an
