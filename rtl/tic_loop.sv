@@ -119,6 +119,7 @@ module tic_loop
 
   logic [DitherWidth-1:0] lfsr;
   logic commit_wait;
+  logic commit_waited;
   logic [4:0] loop_shift;
   logic [15:0] limit;
   logic signed [CoefWidth-1:0] range_low;
@@ -518,7 +519,15 @@ module tic_loop
 
   // Commit and mode hold
   assign seq.mode_hold = seq.update_busy;
-  assign commit_wait = seq.commit_req && !seq.commit_take;
+  // REASON 9 from the first cycle in which the commit waits up to and
+  // including the cycle it takes effect. A commit refused only because a
+  // soft reset acts at the end of its cycle does not wait.
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.soft_reset) commit_waited <= 1'b0;
+    else commit_waited <= seq.commit_req && !seq.commit_take;
+  end
+
+  assign commit_wait = seq.commit_req && (commit_waited || !seq.commit_take && !ctrl.soft_reset);
   assign update_done_event = seq.commit_req && seq.commit_take;
 
   // Monitors and starvation

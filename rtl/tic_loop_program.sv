@@ -48,6 +48,7 @@ module tic_loop_program
 
   state_e state;
   logic [2:0] ready_count;
+  logic ready;
   logic [1:0] window_cycle;
   logic [LoopPcWidth-1:0] pc;
   logic [LoopPcWidth-1:0] pc_next;
@@ -62,8 +63,10 @@ module tic_loop_program
       .instr(instr)
   );
 
-  // Update start
-  assign start = state == StateIdle && done && ready_count == 3'(StartDelay) && !soft_reset;
+  // Update start. UPDATE_BUSY is high in the start cycle even when a soft
+  // reset at its end keeps the update from starting.
+  assign ready = state == StateIdle && done && ready_count == 3'(StartDelay);
+  assign start = ready && !soft_reset;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !done || state != StateIdle) ready_count <= '0;
@@ -159,6 +162,6 @@ module tic_loop_program
   end
 
   assign commit_req = state == StateCommit && update_cycle >= LoopCycleWidth'(CommitCycle);
-  assign busy = start || state != StateIdle;
+  assign busy = ready || state != StateIdle;
 
 endmodule

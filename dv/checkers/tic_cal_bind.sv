@@ -124,6 +124,7 @@ bind tic_loop tic_loop_step_checker u_loop_step_checker (
     .take(go && instr.act == tic_pkg::ActFillStart),
     .write(seq.wr_en),
     .kind(seq.wr_kind),
+    .learning(learn[loop_sel]),
     .write_value(seq.wr_data),
     .total(total)
 );

@@ -10,6 +10,7 @@ module tic_loop_step_checker
     input logic take,
     input logic write,
     input coef_kind_e kind,
+    input logic learning,
     input logic [CoefWidth-1:0] write_value,
     input logic [VectorSumWidth-1:0] total
 );
@@ -49,9 +50,11 @@ module tic_loop_step_checker
   assert property (take && counting && !soft_reset |-> total == written)
   else $error("vector sum T differs from the sum of the written values");
 
+  // A frozen skew loop copies its active values, which the host may have
+  // loaded anywhere in the field
   value_in_range :
   assert property (write |-> (kind == CoefOffset ? value >= OffsetLow && value <= OffsetHigh :
-                              kind == CoefGain ? value >= CoefLow && value <= CoefHigh :
+                              kind == CoefGain || !learning ? value >= CoefLow && value <= CoefHigh :
                               value >= SkewLow && value <= SkewHigh))
   else $error("loop wrote a value outside its coefficient range");
 
