@@ -125,6 +125,7 @@ module tic_loop
   logic signed [CoefWidth-1:0] range_low;
   logic signed [CoefWidth-1:0] range_high;
   logic [MulWidth-1:0] mul_operand;
+  logic [CoefWidth-1:0] coef;
 
   // Sixteen steps of x^16 + x^14 + x^13 + x^11 + 1
   function automatic logic [DitherWidth-1:0] dither_advance(input logic [DitherWidth-1:0] state);
@@ -337,7 +338,7 @@ module tic_loop
       SrcMantP, SrcMantR, SrcMantM: operand = LoopAccWidth'(mant);
       SrcMantP16, SrcMantR16, SrcMantM16: operand = LoopAccWidth'(mant) <<< MantScaleShift;
       SrcProduct: operand = LoopAccWidth'(signed'(stat.mul_product));
-      SrcCoef: operand = LoopAccWidth'(signed'(seq.rd_data));
+      SrcCoef: operand = LoopAccWidth'(signed'(coef));
       SrcCount: operand = LoopAccWidth'(word_count);
       SrcClip: operand = LoopAccWidth'(clip_count);
       SrcClipLimit: operand = LoopAccWidth'((ClipCountWidth + 1)'(1) << log_windows) >> clip_shift;
@@ -507,7 +508,13 @@ module tic_loop
   assign stat.mul_a = mul_operand;
   assign stat.mul_b = instr.mul_b ? reg_b[MulWidth-1:0] : reg_a[MulWidth-1:0];
 
-  // Bank ports
+  // Bank ports. The read data is registered, so the program uses a value
+  // in the instruction after its read, and the bank's read path stays out
+  // of the adder's cycle.
+  always_ff @(posedge clk) begin
+    if (seq.rd_req && seq.rd_grant) coef <= seq.rd_data;
+  end
+
   assign seq.rd_req = running && instr.coef;
   assign seq.rd_active = !instr.shadow;
   assign seq.rd_kind = coef_kind_e'(loop_sel);

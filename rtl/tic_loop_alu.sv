@@ -44,6 +44,7 @@ module tic_loop_alu
 );
 
   localparam int unsigned AddWidth = LoopAccWidth + 1;
+  localparam int unsigned LowWidth = 16;
   localparam int unsigned FracWidth = DitherWidth;
   localparam int unsigned FunnelWidth = LoopAccWidth + FracWidth;
   localparam int unsigned LeftWidth = 2 * LoopWordWidth;
@@ -74,8 +75,10 @@ module tic_loop_alu
     return value[LoopAccWidth-1] ? LoopWordWidth'(WordMin) : LoopWordWidth'(WordMax);
   endfunction
 
-  // Adder: a + (b ^ invert) + carry_in
-  assign negate = neg == NegAlways || (neg == NegIfNegative && operand[LoopAccWidth-1]);
+  // Adder: a + (b ^ invert) + carry_in. NegIfNegative only ever comes with
+  // the accumulator as operand, so the sign is taken from acc, which keeps
+  // the operand select out of the invert fan-out.
+  assign negate = neg == NegAlways || (neg == NegIfNegative && acc[LoopAccWidth-1]);
 
   always_comb begin
     invert = negate;
@@ -88,15 +91,44 @@ module tic_loop_alu
   assign add_a = alu == AluLoad ? '0 : {acc[LoopAccWidth-1], acc};
   assign add_b = {operand[LoopAccWidth-1], operand} ^ {AddWidth{invert}};
 
+  // Carry select: the high half is formed for both carries of the low half
+  logic low_carry;
+  logic [AddWidth-LowWidth-1:0] high_zero;
+  logic [AddWidth-LowWidth-1:0] high_one;
+  logic [1:0] high_carry;
+
   tic_ripple_add #(
-      .Width(AddWidth)
-  ) u_add (
-      .a(add_a),
-      .b(add_b),
+      .Width(LowWidth)
+  ) u_add_low (
+      .a(add_a[LowWidth-1:0]),
+      .b(add_b[LowWidth-1:0]),
       .carry_in(carry_in),
-      .sum(sum),
-      .carry_out(sum_carry)
+      .sum(sum[LowWidth-1:0]),
+      .carry_out(low_carry)
   );
+
+  tic_ripple_add #(
+      .Width(AddWidth - LowWidth)
+  ) u_add_zero (
+      .a(add_a[AddWidth-1:LowWidth]),
+      .b(add_b[AddWidth-1:LowWidth]),
+      .carry_in(1'b0),
+      .sum(high_zero),
+      .carry_out(high_carry[0])
+  );
+
+  tic_ripple_add #(
+      .Width(AddWidth - LowWidth)
+  ) u_add_one (
+      .a(add_a[AddWidth-1:LowWidth]),
+      .b(add_b[AddWidth-1:LowWidth]),
+      .carry_in(1'b1),
+      .sum(high_one),
+      .carry_out(high_carry[1])
+  );
+
+  assign sum[AddWidth-1:LowWidth] = low_carry ? high_one : high_zero;
+  assign sum_carry = low_carry ? high_carry[1] : high_carry[0];
 
   assign negative = sum[AddWidth-1];
   assign zero = sum == '0;

@@ -116,949 +116,953 @@ module tic_loop_program_rom
         instr.alu = AluLoad;
       end
       25: begin
+        instr.coef = 1'b1;
+      end
+      26: begin
         instr.alu = AluAdd;
         instr.src = SrcCoef;
-        instr.coef = 1'b1;
         instr.next = NextLane;
         instr.target = LoopPcWidth'(25);
       end
-      26: begin
+      27: begin
         instr.alu = AluShift;
         instr.src = SrcImm;
         instr.dst = DstRegB;
         instr.imm = LoopImmWidth'(4);
       end
-      27: begin
+      28: begin
         instr.alu = AluLoad;
         instr.src = SrcCount;
       end
-      28: begin
+      29: begin
         instr.alu = AluLoad;
         instr.src = SrcLead;
       end
-      29: begin
+      30: begin
         instr.alu = AluSub;
         instr.src = SrcImm;
         instr.dst = DstTmp;
         instr.imm = LoopImmWidth'(7);
       end
-      30: begin
+      31: begin
         instr.alu = AluLoad;
         instr.src = SrcCount;
       end
-      31: begin
+      32: begin
         instr.alu = AluShift;
         instr.src = SrcTmp;
         instr.dst = DstRegA;
       end
-      32: begin
+      33: begin
         instr.mul = 1'b1;
         instr.mul_src = MulImm;
         instr.imm = LoopImmWidth'(20);
       end
-      33: ;
-      34: begin
+      34: ;
+      35: begin
         instr.alu = AluLoad;
         instr.src = SrcProduct;
         instr.dst = DstRegD;
       end
-      35: begin
+      36: begin
         instr.alu = AluLoad;
         instr.src = SrcTmp;
       end
-      36: begin
+      37: begin
         instr.alu = AluAdd;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(6);
       end
-      37: begin
+      38: begin
         instr.alu = AluSub;
         instr.src = SrcClassM;
         instr.dst = DstTmp;
       end
-      38: begin
-        instr.alu = AluLoad;
-        instr.src = SrcCoef;
+      39: begin
         instr.coef = 1'b1;
       end
-      39: begin
+      40: begin
+        instr.alu = AluLoad;
+        instr.src = SrcCoef;
+      end
+      41: begin
         instr.alu = AluSub;
         instr.src = SrcRegB;
       end
-      40: begin
+      42: begin
         instr.mul = 1'b1;
       end
-      41: ;
-      42: begin
+      43: ;
+      44: begin
         instr.alu = AluLoad;
         instr.src = SrcProduct;
       end
-      43: begin
+      45: begin
         instr.alu = AluShift;
         instr.src = SrcImm;
         instr.dst = DstRegE;
         instr.imm = LoopImmWidth'(7);
       end
-      44: begin
+      46: begin
         instr.alu = AluLoad;
         instr.src = SrcMantM16;
       end
-      45: begin
+      47: begin
         instr.alu = AluSub;
         instr.src = SrcLaneSum;
       end
-      46: begin
+      48: begin
         instr.alu = AluShift;
         instr.src = SrcTmp;
       end
-      47: begin
+      49: begin
         instr.alu = AluAdd;
         instr.src = SrcRegE;
       end
-      48: begin
+      50: begin
         instr.alu = AluLoad;
         instr.src = SrcAcc;
         instr.neg = NegIfNegative;
       end
-      49: begin
+      51: begin
         instr.alu = AluMore;
         instr.src = SrcRegD;
         instr.test = TestOffset;
         instr.next = NextLane;
-        instr.target = LoopPcWidth'(38);
+        instr.target = LoopPcWidth'(39);
       end
       // concentration test: h in e, bq then V in f
-      50: begin
+      52: begin
         instr.alu = AluLoad;
         instr.src = SrcConcSquare;
       end
-      51: begin
+      53: begin
         instr.alu = AluLoad;
         instr.src = SrcBits;
       end
-      52: begin
+      54: begin
         instr.alu = AluSub;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(18);
       end
-      53: begin
+      55: begin
         instr.alu = AluLess;
       end
-      54: begin
+      56: begin
         instr.alu = AluLoad;
         instr.cond = CondFlag;
       end
-      55: begin
+      57: begin
         instr.alu = AluAdd;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(1);
       end
-      56: begin
+      58: begin
         instr.alu = AluShift;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(1);
       end
-      57: begin
+      59: begin
         instr.alu = AluShift;
         instr.src = SrcImm;
         instr.dst = DstRegE;
         instr.imm = -LoopImmWidth'(1);
       end
-      58: begin
+      60: begin
         instr.alu = AluLoad;
         instr.src = SrcConcSquare;
       end
-      59: begin
+      61: begin
         instr.alu = AluShift;
         instr.src = SrcRegE;
         instr.dst = DstRegF;
       end
-      60: begin
+      62: begin
         instr.alu = AluLoad;
         instr.src = SrcRegE;
       end
-      61: begin
+      63: begin
         instr.alu = AluShift;
         instr.src = SrcImm;
         instr.dst = DstTmp;
         instr.imm = LoopImmWidth'(1);
       end
-      62: begin
+      64: begin
         instr.alu = AluLoad;
         instr.src = SrcConcSum;
       end
-      63: begin
+      65: begin
         instr.alu = AluShift;
         instr.src = SrcTmp;
         instr.dst = DstRegA;
       end
-      64: begin
+      66: begin
         instr.mul = 1'b1;
       end
-      65: begin
+      67: begin
         instr.alu = AluLoad;
         instr.src = SrcRegF;
       end
-      66: begin
+      68: begin
         instr.alu = AluSub;
         instr.src = SrcProduct;
         instr.dst = DstRegF;
       end
-      67: begin
+      69: begin
         instr.alu = AluLoad;
         instr.src = SrcLogWindows;
       end
-      68: begin
+      70: begin
         instr.alu = AluAdd;
         instr.src = SrcConcShift;
       end
-      69: begin
+      71: begin
         instr.alu = AluAdd;
         instr.src = SrcRegE;
       end
-      70: begin
+      72: begin
         instr.alu = AluAdd;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(2);
       end
-      71: begin
+      73: begin
         instr.alu = AluSub;
         instr.src = SrcClassP;
         instr.dst = DstTmp;
       end
-      72: begin
+      74: begin
         instr.ram = 1'b1;
       end
-      73: begin
+      75: begin
         instr.alu = AluLoad;
         instr.src = SrcMantP;
         instr.ram = 1'b1;
       end
-      74: begin
+      76: begin
         instr.alu = AluSub;
         instr.src = SrcMantR;
         instr.ram = 1'b1;
       end
-      75: begin
+      77: begin
         instr.alu = AluSub;
         instr.src = SrcMantR;
         instr.ram = 1'b1;
         instr.ram_next = 1'b1;
       end
-      76: begin
+      78: begin
         instr.alu = AluAdd;
         instr.src = SrcMantP;
       end
-      77: begin
+      79: begin
         instr.alu = AluShift;
         instr.src = SrcTmp;
       end
-      78: begin
+      80: begin
         instr.alu = AluLess;
         instr.src = SrcRegF;
         instr.cond = CondConcComplete;
         instr.test = TestConc;
       end
       // spread: |Dp[l]| or |Dr[l]| > SP >> SPREAD_SHIFT
-      79: begin
+      81: begin
         instr.alu = AluLoad;
         instr.src = SrcPowerSum;
       end
-      80: begin
+      82: begin
         instr.alu = AluShift;
         instr.src = SrcSpreadShift;
         instr.dst = DstRegD;
       end
-      81: begin
+      83: begin
         instr.ram = 1'b1;
       end
-      82: begin
+      84: begin
         instr.alu = AluLoad;
         instr.src = SrcMantP16;
       end
-      83: begin
+      85: begin
         instr.alu = AluSub;
         instr.src = SrcPowerSum;
       end
-      84: begin
+      86: begin
         instr.alu = AluLoad;
         instr.src = SrcAcc;
         instr.neg = NegIfNegative;
       end
-      85: begin
+      87: begin
         instr.alu = AluMore;
         instr.src = SrcRegD;
         instr.test = TestSpread;
         instr.ram = 1'b1;
       end
-      86: begin
+      88: begin
         instr.alu = AluLoad;
         instr.src = SrcMantR16;
       end
-      87: begin
+      89: begin
         instr.alu = AluSub;
         instr.src = SrcPairSum;
       end
-      88: begin
+      90: begin
         instr.alu = AluLoad;
         instr.src = SrcAcc;
         instr.neg = NegIfNegative;
       end
-      89: begin
+      91: begin
         instr.alu = AluMore;
         instr.src = SrcRegD;
         instr.test = TestSpread;
         instr.next = NextLane;
-        instr.target = LoopPcWidth'(81);
+        instr.target = LoopPcWidth'(83);
       end
       // near fs/2 and near DC
-      90: begin
+      92: begin
         instr.alu = AluLoad;
         instr.src = SrcPowerSum;
       end
-      91: begin
+      93: begin
         instr.alu = AluAdd;
         instr.src = SrcPairSum;
       end
-      92: begin
+      94: begin
         instr.alu = AluShift;
         instr.src = SrcNyquistShift;
         instr.neg = NegAlways;
       end
-      93: begin
+      95: begin
         instr.alu = AluLess;
         instr.src = SrcPowerSum;
         instr.test = TestNyquist;
       end
-      94: begin
+      96: begin
         instr.alu = AluLoad;
         instr.src = SrcPowerSum;
       end
-      95: begin
+      97: begin
         instr.alu = AluSub;
         instr.src = SrcPairSum;
       end
-      96: begin
+      98: begin
         instr.alu = AluShift;
         instr.src = SrcDcShift;
         instr.neg = NegAlways;
       end
-      97: begin
+      99: begin
         instr.alu = AluLess;
         instr.src = SrcPowerSum;
         instr.test = TestDc;
       end
-      98: begin
+      100: begin
         instr.act = ActDecide;
       end
       // offset loop
-      99: begin
+      101: begin
         instr.next = NextWait;
         instr.imm = LoopImmWidth'(SlotOffset);
       end
-      100: begin
+      102: begin
         instr.act = ActSetLoop;
       end
-      101: begin
+      103: begin
         instr.cond = CondFrozen;
         instr.next = NextBranch;
-        instr.target = LoopPcWidth'(112);
+        instr.target = LoopPcWidth'(114);
       end
-      102: begin
+      104: begin
         instr.alu = AluLoad;
         instr.src = SrcCount;
       end
-      103: begin
+      105: begin
         instr.alu = AluLoad;
         instr.src = SrcLead;
       end
-      104: begin
+      106: begin
         instr.alu = AluSub;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(1);
       end
-      105: begin
+      107: begin
         instr.alu = AluSub;
         instr.src = SrcClassM;
         instr.dst = DstRegD;
       end
-      106: begin
+      108: begin
         instr.alu = AluLoad;
         instr.src = SrcMantM16;
       end
-      107: begin
+      109: begin
         instr.alu = AluSub;
         instr.src = SrcLaneSum;
       end
-      108: begin
+      110: begin
         instr.alu = AluShift;
         instr.src = SrcRegD;
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(217);
-      end
-      109: begin
-        instr.next = NextLane;
-        instr.target = LoopPcWidth'(106);
-      end
-      110: begin
-        instr.next = NextCall;
-        instr.target = LoopPcWidth'(240);
+        instr.target = LoopPcWidth'(219);
       end
       111: begin
-        instr.next = NextJump;
-        instr.target = LoopPcWidth'(113);
+        instr.next = NextLane;
+        instr.target = LoopPcWidth'(108);
       end
       112: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(252);
+        instr.target = LoopPcWidth'(242);
+      end
+      113: begin
+        instr.next = NextJump;
+        instr.target = LoopPcWidth'(115);
+      end
+      114: begin
+        instr.next = NextCall;
+        instr.target = LoopPcWidth'(255);
       end
       // gain loop
-      113: begin
+      115: begin
         instr.next = NextWait;
         instr.imm = LoopImmWidth'(SlotGain);
       end
-      114: begin
+      116: begin
         instr.act = ActSetLoop;
         instr.imm = LoopImmWidth'(1);
       end
-      115: begin
+      117: begin
         instr.cond = CondFrozen;
         instr.next = NextBranch;
-        instr.target = LoopPcWidth'(125);
+        instr.target = LoopPcWidth'(127);
       end
-      116: begin
+      118: begin
         instr.alu = AluLoad;
         instr.src = SrcPowerSum;
       end
-      117: begin
+      119: begin
         instr.alu = AluLoad;
         instr.src = SrcLead;
       end
-      118: begin
+      120: begin
         instr.alu = AluSub;
         instr.src = SrcImm;
         instr.dst = DstRegD;
         instr.imm = LoopImmWidth'(15);
       end
-      119: begin
+      121: begin
         instr.alu = AluLoad;
         instr.src = SrcPowerSum;
         instr.ram = 1'b1;
       end
-      120: begin
+      122: begin
         instr.alu = AluSub;
         instr.src = SrcMantP16;
       end
-      121: begin
+      123: begin
         instr.alu = AluShift;
         instr.src = SrcRegD;
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(217);
-      end
-      122: begin
-        instr.next = NextLane;
-        instr.target = LoopPcWidth'(119);
-      end
-      123: begin
-        instr.next = NextCall;
-        instr.target = LoopPcWidth'(240);
+        instr.target = LoopPcWidth'(219);
       end
       124: begin
-        instr.next = NextJump;
-        instr.target = LoopPcWidth'(126);
+        instr.next = NextLane;
+        instr.target = LoopPcWidth'(121);
       end
       125: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(252);
+        instr.target = LoopPcWidth'(242);
+      end
+      126: begin
+        instr.next = NextJump;
+        instr.target = LoopPcWidth'(128);
+      end
+      127: begin
+        instr.next = NextCall;
+        instr.target = LoopPcWidth'(255);
       end
       // skew loop
-      126: begin
+      128: begin
         instr.next = NextWait;
         instr.imm = LoopImmWidth'(SlotSkew);
       end
-      127: begin
+      129: begin
         instr.act = ActSetLoop;
         instr.imm = LoopImmWidth'(2);
       end
-      128: begin
+      130: begin
         instr.cond = CondFrozen;
         instr.next = NextBranch;
-        instr.target = LoopPcWidth'(192);
+        instr.target = LoopPcWidth'(194);
       end
       // k = max(0, bits(SP) - 13), a = SP >> k, b = sat(SR >>> k, -2^13, 2^13 - 1)
-      129: begin
+      131: begin
         instr.alu = AluLoad;
         instr.src = SrcPowerSum;
       end
-      130: begin
+      132: begin
         instr.alu = AluLoad;
         instr.src = SrcBits;
       end
-      131: begin
+      133: begin
         instr.alu = AluSub;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(13);
       end
-      132: begin
-        instr.alu = AluLess;
-      end
-      133: begin
-        instr.alu = AluLoad;
-        instr.cond = CondFlag;
-      end
       134: begin
-        instr.dst = DstRegD;
+        instr.alu = AluLess;
       end
       135: begin
         instr.alu = AluLoad;
-        instr.src = SrcPowerSum;
+        instr.cond = CondFlag;
       end
       136: begin
-        instr.alu = AluShift;
-        instr.src = SrcRegD;
-        instr.dst = DstRegA;
+        instr.dst = DstRegD;
       end
       137: begin
         instr.alu = AluLoad;
-        instr.src = SrcPairSum;
+        instr.src = SrcPowerSum;
       end
       138: begin
         instr.alu = AluShift;
         instr.src = SrcRegD;
+        instr.dst = DstRegA;
       end
       139: begin
+        instr.alu = AluLoad;
+        instr.src = SrcPairSum;
+      end
+      140: begin
+        instr.alu = AluShift;
+        instr.src = SrcRegD;
+      end
+      141: begin
         instr.alu = AluLess;
         instr.src = SrcImm;
         instr.imm = -LoopImmWidth'(8192);
-      end
-      140: begin
-        instr.alu = AluLoad;
-        instr.src = SrcImm;
-        instr.cond = CondFlag;
-        instr.imm = -LoopImmWidth'(8192);
-      end
-      141: begin
-        instr.alu = AluMore;
-        instr.src = SrcImm;
-        instr.imm = LoopImmWidth'(8191);
       end
       142: begin
         instr.alu = AluLoad;
         instr.src = SrcImm;
         instr.cond = CondFlag;
-        instr.imm = LoopImmWidth'(8191);
+        instr.imm = -LoopImmWidth'(8192);
       end
       143: begin
+        instr.alu = AluMore;
+        instr.src = SrcImm;
+        instr.imm = LoopImmWidth'(8191);
+      end
+      144: begin
+        instr.alu = AluLoad;
+        instr.src = SrcImm;
+        instr.cond = CondFlag;
+        instr.imm = LoopImmWidth'(8191);
+      end
+      145: begin
         instr.dst = DstRegB;
       end
       // deviation shift d from the leading ones of Dp and Dr
-      144: begin
+      146: begin
         instr.alu = AluLoad;
         instr.dst = DstTmp;
       end
-      145: begin
-        instr.ram = 1'b1;
-      end
-      146: begin
-        instr.alu = AluLoad;
-        instr.src = SrcMantP16;
-      end
       147: begin
-        instr.alu = AluSub;
-        instr.src = SrcPowerSum;
+        instr.ram = 1'b1;
       end
       148: begin
         instr.alu = AluLoad;
-        instr.src = SrcBits;
+        instr.src = SrcMantP16;
       end
       149: begin
+        instr.alu = AluSub;
+        instr.src = SrcPowerSum;
+      end
+      150: begin
+        instr.alu = AluLoad;
+        instr.src = SrcBits;
+      end
+      151: begin
         instr.alu = AluMore;
         instr.src = SrcTmp;
       end
-      150: begin
+      152: begin
         instr.cond = CondFlag;
         instr.dst = DstTmp;
         instr.ram = 1'b1;
       end
-      151: begin
+      153: begin
         instr.alu = AluLoad;
         instr.src = SrcMantR16;
       end
-      152: begin
+      154: begin
         instr.alu = AluSub;
         instr.src = SrcPairSum;
       end
-      153: begin
+      155: begin
         instr.alu = AluLoad;
         instr.src = SrcBits;
       end
-      154: begin
+      156: begin
         instr.alu = AluMore;
         instr.src = SrcTmp;
       end
-      155: begin
+      157: begin
         instr.cond = CondFlag;
         instr.dst = DstTmp;
         instr.next = NextLane;
-        instr.target = LoopPcWidth'(145);
+        instr.target = LoopPcWidth'(147);
       end
-      156: begin
+      158: begin
         instr.alu = AluLoad;
         instr.src = SrcTmp;
       end
-      157: begin
+      159: begin
         instr.alu = AluSub;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(13);
       end
-      158: begin
+      160: begin
         instr.alu = AluLess;
       end
-      159: begin
+      161: begin
         instr.alu = AluLoad;
         instr.cond = CondFlag;
       end
-      160: begin
+      162: begin
         instr.dst = DstRegC;
       end
       // N = a ((max(0, a - b)) >> 1), sq - 4 = lead(N) + k - d - 19
-      161: begin
+      163: begin
         instr.alu = AluLoad;
         instr.src = SrcRegA;
       end
-      162: begin
+      164: begin
         instr.alu = AluSub;
         instr.src = SrcRegB;
       end
-      163: begin
+      165: begin
         instr.alu = AluLess;
       end
-      164: begin
+      166: begin
         instr.alu = AluLoad;
         instr.cond = CondFlag;
       end
-      165: begin
+      167: begin
         instr.alu = AluShift;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(1);
       end
-      166: begin
+      168: begin
         instr.mul = 1'b1;
       end
-      167: ;
-      168: begin
+      169: ;
+      170: begin
         instr.alu = AluLoad;
         instr.src = SrcProduct;
       end
-      169: begin
+      171: begin
         instr.alu = AluLoad;
         instr.src = SrcLead;
       end
-      170: begin
+      172: begin
         instr.alu = AluAdd;
         instr.src = SrcRegD;
       end
-      171: begin
+      173: begin
         instr.alu = AluSub;
         instr.src = SrcRegC;
       end
-      172: begin
+      174: begin
         instr.alu = AluSub;
         instr.src = SrcImm;
         instr.dst = DstRegD;
         instr.imm = LoopImmWidth'(19);
       end
       // first pass: pm
-      173: begin
+      175: begin
         instr.alu = AluLoad;
         instr.dst = DstRegE;
       end
-      174: begin
+      176: begin
         instr.alu = AluLoad;
         instr.dst = DstRegF;
       end
-      175: begin
+      177: begin
         instr.cond = CondLastLane;
         instr.next = NextBranch;
-        instr.target = LoopPcWidth'(180);
+        instr.target = LoopPcWidth'(182);
       end
-      176: begin
+      178: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(255);
+        instr.target = LoopPcWidth'(259);
       end
-      177: begin
+      179: begin
         instr.alu = AluLoad;
         instr.src = SrcRegE;
       end
-      178: begin
+      180: begin
         instr.alu = AluShift;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(4);
       end
-      179: begin
+      181: begin
         instr.alu = AluAdd;
         instr.src = SrcRegF;
         instr.dst = DstRegF;
         instr.next = NextLane;
-        instr.target = LoopPcWidth'(175);
+        instr.target = LoopPcWidth'(177);
       end
-      180: begin
+      182: begin
         instr.act = ActLaneZero;
       end
       // second pass: n = sat20(pm - p) >>> 4
-      181: begin
+      183: begin
         instr.alu = AluLoad;
         instr.dst = DstRegE;
       end
-      182: begin
+      184: begin
         instr.alu = AluLoad;
         instr.src = SrcRegF;
       end
-      183: begin
+      185: begin
         instr.alu = AluSub;
         instr.src = SrcRegE;
       end
-      184: begin
+      186: begin
         instr.alu = AluSat;
       end
-      185: begin
+      187: begin
         instr.alu = AluShift;
         instr.src = SrcImm;
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(217);
+        instr.target = LoopPcWidth'(219);
         instr.imm = LoopImmWidth'(4);
       end
-      186: begin
+      188: begin
         instr.cond = CondLastLane;
         instr.next = NextBranch;
-        instr.target = LoopPcWidth'(189);
-      end
-      187: begin
-        instr.next = NextCall;
-        instr.target = LoopPcWidth'(255);
-      end
-      188: begin
-        instr.next = NextLane;
-        instr.target = LoopPcWidth'(182);
+        instr.target = LoopPcWidth'(191);
       end
       189: begin
-        instr.act = ActLaneZero;
+        instr.next = NextCall;
+        instr.target = LoopPcWidth'(259);
       end
       190: begin
-        instr.next = NextCall;
-        instr.target = LoopPcWidth'(240);
+        instr.next = NextLane;
+        instr.target = LoopPcWidth'(184);
       end
       191: begin
-        instr.next = NextJump;
-        instr.target = LoopPcWidth'(193);
+        instr.act = ActLaneZero;
       end
       192: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(252);
+        instr.target = LoopPcWidth'(242);
+      end
+      193: begin
+        instr.next = NextJump;
+        instr.target = LoopPcWidth'(195);
+      end
+      194: begin
+        instr.next = NextCall;
+        instr.target = LoopPcWidth'(255);
       end
       // monitors
-      193: begin
+      195: begin
         instr.next = NextWait;
         instr.imm = LoopImmWidth'(SlotMonitor);
       end
-      194: begin
+      196: begin
         instr.act = ActSetLoop;
       end
-      195: begin
+      197: begin
         instr.cond = CondFrozen;
         instr.next = NextBranch;
-        instr.target = LoopPcWidth'(215);
+        instr.target = LoopPcWidth'(217);
       end
-      196: begin
+      198: begin
         instr.alu = AluLoad;
         instr.src = SrcLargest;
       end
-      197: begin
+      199: begin
         instr.alu = AluLess;
         instr.src = SrcConvThreshold;
       end
-      198: begin
+      200: begin
         instr.alu = AluLoad;
         instr.src = SrcConvRun;
         instr.cond = CondFlag;
       end
-      199: begin
+      201: begin
         instr.alu = AluLoad;
         instr.src = SrcImm;
         instr.cond = CondNotFlag;
         instr.imm = -LoopImmWidth'(1);
       end
-      200: begin
+      202: begin
         instr.alu = AluLess;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(255);
       end
-      201: begin
+      203: begin
         instr.alu = AluAdd;
         instr.src = SrcImm;
         instr.cond = CondFlag;
         instr.imm = LoopImmWidth'(1);
       end
-      202: begin
+      204: begin
         instr.dst = DstConvRun;
       end
-      203: begin
+      205: begin
         instr.alu = AluLess;
         instr.src = SrcConvCount;
       end
-      204: begin
+      206: begin
         instr.dst = DstConvNext;
       end
-      205: begin
+      207: begin
         instr.alu = AluLoad;
         instr.src = SrcLargest;
       end
-      206: begin
+      208: begin
         instr.alu = AluMore;
         instr.src = SrcDivThreshold;
       end
-      207: begin
+      209: begin
         instr.alu = AluSetFlag;
         instr.cond = CondClamped;
       end
-      208: begin
+      210: begin
         instr.alu = AluLoad;
         instr.src = SrcDivRun;
         instr.cond = CondFlag;
       end
-      209: begin
+      211: begin
         instr.alu = AluLoad;
         instr.src = SrcImm;
         instr.cond = CondNotFlag;
         instr.imm = -LoopImmWidth'(1);
       end
-      210: begin
+      212: begin
         instr.alu = AluLess;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(255);
       end
-      211: begin
+      213: begin
         instr.alu = AluAdd;
         instr.src = SrcImm;
         instr.cond = CondFlag;
         instr.imm = LoopImmWidth'(1);
       end
-      212: begin
+      214: begin
         instr.dst = DstDivRun;
       end
-      213: begin
+      215: begin
         instr.alu = AluLess;
         instr.src = SrcDivCount;
       end
-      214: begin
+      216: begin
         instr.dst = DstDivNext;
       end
-      215: begin
+      217: begin
         instr.next = NextLoop;
-        instr.target = LoopPcWidth'(195);
+        instr.target = LoopPcWidth'(197);
       end
-      216: begin
+      218: begin
         instr.next = NextCommit;
       end
       // step: st = sat((n + d) >>> SHIFT, -L, L) - (c >>> LEAK_SHIFT), v = sat(c + st, lo, hi)
-      217: begin
+      219: begin
         instr.dither = 1'b1;
       end
-      218: begin
+      220: begin
         instr.alu = AluShift;
         instr.src = SrcLoopShift;
       end
-      219: begin
+      221: begin
         instr.alu = AluAdd;
         instr.cin = CinDither;
       end
-      220: begin
+      222: begin
         instr.alu = AluMore;
         instr.src = SrcLimit;
-      end
-      221: begin
-        instr.alu = AluLoad;
-        instr.src = SrcLimit;
-        instr.cond = CondFlag;
-      end
-      222: begin
-        instr.alu = AluLess;
-        instr.src = SrcLimit;
-        instr.neg = NegAlways;
       end
       223: begin
         instr.alu = AluLoad;
         instr.src = SrcLimit;
-        instr.neg = NegAlways;
         instr.cond = CondFlag;
       end
       224: begin
-        instr.dst = DstTmp;
+        instr.alu = AluLess;
+        instr.src = SrcLimit;
+        instr.neg = NegAlways;
       end
       225: begin
         instr.alu = AluLoad;
-        instr.src = SrcCoef;
-        instr.coef = 1'b1;
+        instr.src = SrcLimit;
+        instr.neg = NegAlways;
+        instr.cond = CondFlag;
       end
       226: begin
-        instr.alu = AluShift;
-        instr.src = SrcLeakShift;
+        instr.dst = DstTmp;
+        instr.coef = 1'b1;
       end
       227: begin
         instr.alu = AluLoad;
-        instr.cond = CondNoLeak;
+        instr.src = SrcCoef;
       end
       228: begin
-        instr.alu = AluLoad;
-        instr.src = SrcAcc;
-        instr.neg = NegAlways;
+        instr.alu = AluShift;
+        instr.src = SrcLeakShift;
       end
       229: begin
-        instr.alu = AluAdd;
-        instr.src = SrcTmp;
-        instr.dst = DstTmp;
+        instr.alu = AluLoad;
+        instr.cond = CondNoLeak;
       end
       230: begin
         instr.alu = AluLoad;
         instr.src = SrcAcc;
-        instr.neg = NegIfNegative;
+        instr.neg = NegAlways;
       end
       231: begin
+        instr.alu = AluAdd;
+        instr.src = SrcTmp;
+        instr.dst = DstTmp;
+      end
+      232: begin
+        instr.alu = AluLoad;
+        instr.src = SrcAcc;
+        instr.neg = NegIfNegative;
+      end
+      233: begin
         instr.alu = AluMore;
         instr.src = SrcLargest;
       end
-      232: begin
+      234: begin
         instr.cond = CondFlag;
         instr.dst = DstLargest;
-      end
-      233: begin
-        instr.alu = AluLoad;
-        instr.src = SrcCoef;
         instr.coef = 1'b1;
       end
-      234: begin
+      235: begin
+        instr.alu = AluLoad;
+        instr.src = SrcCoef;
+      end
+      236: begin
         instr.alu = AluAdd;
         instr.src = SrcTmp;
       end
-      235: begin
+      237: begin
         instr.alu = AluLess;
         instr.src = SrcRangeLow;
       end
-      236: begin
+      238: begin
         instr.alu = AluLoad;
         instr.src = SrcRangeLow;
         instr.cond = CondFlag;
       end
-      237: begin
+      239: begin
         instr.alu = AluMore;
         instr.src = SrcRangeHigh;
       end
-      238: begin
+      240: begin
         instr.alu = AluLoad;
         instr.src = SrcRangeHigh;
         instr.cond = CondFlag;
       end
-      239: begin
+      241: begin
         instr.alu = AluAdd;
         instr.src = SrcTotal;
         instr.dst = DstTotal;
@@ -1066,162 +1070,166 @@ module tic_loop_program_rom
         instr.next = NextReturn;
       end
       // zero-sum fill: v = sat(v - m - below, lo, hi)
-      240: begin
+      242: begin
         instr.act = ActFillStart;
       end
-      241: begin
-        instr.alu = AluLoad;
-        instr.src = SrcCoef;
+      243: begin
         instr.coef = 1'b1;
         instr.shadow = 1'b1;
       end
-      242: begin
+      244: begin
+        instr.alu = AluLoad;
+        instr.src = SrcCoef;
+      end
+      245: begin
         instr.alu = AluSub;
         instr.src = SrcFillMean;
         instr.cin = CinFill;
       end
-      243: begin
+      246: begin
         instr.alu = AluLess;
         instr.src = SrcRangeLow;
       end
-      244: begin
+      247: begin
         instr.alu = AluLoad;
         instr.src = SrcRangeLow;
         instr.cond = CondFlag;
       end
-      245: begin
+      248: begin
         instr.alu = AluMore;
         instr.src = SrcRangeHigh;
       end
-      246: begin
+      249: begin
         instr.alu = AluLoad;
         instr.src = SrcRangeHigh;
         instr.cond = CondFlag;
       end
-      247: begin
+      250: begin
         instr.alu = AluMore;
         instr.src = SrcRangeLow;
         instr.write = 1'b1;
       end
-      248: begin
+      251: begin
         instr.alu = AluLess;
         instr.src = SrcRangeHigh;
         instr.act = ActMarkClamped;
       end
-      249: begin
+      252: begin
         instr.alu = AluAdd;
         instr.src = SrcTotal;
         instr.dst = DstTotal;
         instr.act = ActMarkClamped;
         instr.next = NextLane;
-        instr.target = LoopPcWidth'(241);
-      end
-      250: begin
-        instr.next = NextPass;
-        instr.target = LoopPcWidth'(240);
-      end
-      251: begin
-        instr.next = NextReturn;
-      end
-      // frozen loop: copy the active values
-      252: begin
-        instr.alu = AluLoad;
-        instr.src = SrcCoef;
-        instr.coef = 1'b1;
+        instr.target = LoopPcWidth'(243);
       end
       253: begin
-        instr.write = 1'b1;
-        instr.next = NextLane;
-        instr.target = LoopPcWidth'(252);
+        instr.next = NextPass;
+        instr.target = LoopPcWidth'(242);
       end
       254: begin
         instr.next = NextReturn;
       end
-      // pair statistic: q = 2 a dr - b dp - b dp'
+      // frozen loop: copy the active values
       255: begin
-        instr.ram = 1'b1;
+        instr.coef = 1'b1;
       end
       256: begin
+        instr.alu = AluLoad;
+        instr.src = SrcCoef;
+      end
+      257: begin
+        instr.write = 1'b1;
+        instr.next = NextLane;
+        instr.target = LoopPcWidth'(255);
+      end
+      258: begin
+        instr.next = NextReturn;
+      end
+      // pair statistic: q = 2 a dr - b dp - b dp'
+      259: begin
+        instr.ram = 1'b1;
+      end
+      260: begin
         instr.alu = AluLoad;
         instr.src = SrcMantP16;
         instr.ram = 1'b1;
       end
-      257: begin
+      261: begin
         instr.alu = AluSub;
         instr.src = SrcPowerSum;
       end
-      258: begin
+      262: begin
         instr.alu = AluShift;
         instr.src = SrcRegC;
         instr.dst = DstTmp;
         instr.ram = 1'b1;
       end
-      259: begin
+      263: begin
         instr.alu = AluLoad;
         instr.src = SrcMantR16;
       end
-      260: begin
+      264: begin
         instr.alu = AluSub;
         instr.src = SrcPairSum;
       end
-      261: begin
+      265: begin
         instr.alu = AluShift;
         instr.src = SrcRegC;
         instr.dst = DstLaneSum;
         instr.ram = 1'b1;
         instr.ram_next = 1'b1;
       end
-      262: begin
+      266: begin
         instr.alu = AluLoad;
         instr.src = SrcMantP16;
       end
-      263: begin
+      267: begin
         instr.alu = AluSub;
         instr.src = SrcPowerSum;
       end
-      264: begin
+      268: begin
         instr.alu = AluShift;
         instr.src = SrcRegC;
       end
-      265: begin
+      269: begin
         instr.mul = 1'b1;
         instr.mul_b = 1'b1;
       end
-      266: begin
+      270: begin
         instr.mul = 1'b1;
         instr.mul_src = MulLaneSum;
       end
-      267: begin
+      271: begin
         instr.alu = AluLoad;
         instr.src = SrcProduct;
         instr.neg = NegAlways;
         instr.mul = 1'b1;
         instr.mul_src = MulLaneSum;
       end
-      268: begin
+      272: begin
         instr.alu = AluAdd;
         instr.src = SrcProduct;
         instr.mul = 1'b1;
         instr.mul_src = MulTmp;
         instr.mul_b = 1'b1;
       end
-      269: begin
+      273: begin
         instr.alu = AluAdd;
         instr.src = SrcProduct;
       end
-      270: begin
+      274: begin
         instr.alu = AluSub;
         instr.src = SrcProduct;
       end
-      271: begin
+      275: begin
         instr.alu = AluShift;
         instr.src = SrcRegD;
       end
-      272: begin
+      276: begin
         instr.alu = AluAdd;
         instr.src = SrcRegE;
       end
-      273: begin
+      277: begin
         instr.alu = AluSat;
         instr.dst = DstRegE;
         instr.next = NextReturn;
