@@ -50,6 +50,7 @@ module tic_loop
 
   // ALU
   logic [LoopAccWidth-1:0] operand;
+  logic [6:0] shift_operand;
   logic [LoopAccWidth-1:0] acc;
   logic [LoopAccWidth-1:0] result;
   logic flag;
@@ -372,6 +373,23 @@ module tic_loop
     endcase
   end
 
+  // Shift amounts, the same values as the operand for the sources a shift uses
+  always_comb begin
+    case (instr.src)
+      SrcImm: shift_operand = instr.imm[6:0];
+      SrcTmp: shift_operand = tmp[6:0];
+      SrcRegC: shift_operand = reg_c[6:0];
+      SrcRegD: shift_operand = reg_d[6:0];
+      SrcRegE: shift_operand = reg_e[6:0];
+      SrcSpreadShift: shift_operand = 7'(spread_shift);
+      SrcNyquistShift: shift_operand = 7'(nyquist_shift);
+      SrcDcShift: shift_operand = 7'(dc_shift);
+      SrcLoopShift: shift_operand = 7'(loop_shift);
+      SrcLeakShift: shift_operand = 7'(loop_step[loop_sel].leak_shift);
+      default: shift_operand = '0;
+    endcase
+  end
+
   // v[l] - m - ((l - r) mod 16 < rest), with m = T >>> 4, rest = T mod 16
   // and r the update count mod 16
   assign fill_below = lane - update_count[LaneIdxWidth-1:0] < fill_total[MeanShift-1:0];
@@ -386,6 +404,7 @@ module tic_loop
       .cin(instr.cin),
       .dst(instr.dst),
       .operand(operand),
+      .shift_operand(shift_operand),
       .dither(lfsr),
       .fill_below(fill_below),
       .acc(acc),
@@ -476,7 +495,7 @@ module tic_loop
       conv_next <= '0;
       div_next <= '0;
     end else if (go) begin
-      if (instr.dst == DstLargest) largest[loop_sel] <= result[StepWidth-1:0];
+      if (instr.dst == DstLargest) largest[loop_sel] <= acc[StepWidth-1:0];
       if (instr.dst == DstTotal) total <= result[VectorSumWidth-1:0];
       if (instr.dst == DstConvNext) conv_next[loop_sel] <= !flag;
       if (instr.dst == DstDivNext) div_next[loop_sel] <= !flag;
@@ -550,7 +569,7 @@ module tic_loop
       .run_loop(loop_sel),
       .conv_write(go && instr.dst == DstConvRun),
       .div_write(go && instr.dst == DstDivRun),
-      .run_value(result[MonitorRunWidth-1:0]),
+      .run_value(acc[MonitorRunWidth-1:0]),
       .update_done(update_done_event),
       .learn(learn),
       .conv_next(conv_next),

@@ -21,6 +21,7 @@ module tic_loop_alu
     input loop_cin_e cin,
     input loop_dst_e dst,
     input logic [LoopAccWidth-1:0] operand,
+    input logic [6:0] shift_operand,
     input logic [DitherWidth-1:0] dither,
     input logic fill_below,
 
@@ -134,8 +135,9 @@ module tic_loop_alu
   assign zero = sum == '0;
   assign compare = alu == AluLess ? negative : !negative && !zero;
 
-  // Shifter. The amount is the operand after negation.
-  assign amount = negate ? -signed'(operand[6:0]) : signed'(operand[6:0]);
+  // Shifter. The amount is the operand after negation, selected apart from
+  // the operand so that the shifter's load stays off the adder's inputs.
+  assign amount = negate ? -signed'(shift_operand) : signed'(shift_operand);
   assign saturated = sat_word(acc);
 
   always_comb begin
@@ -201,24 +203,32 @@ module tic_loop_alu
     lead = bits == '0 ? '0 : bits - 1'b1;
   end
 
-  // Word registers
-  always_ff @(posedge clk) begin
-    if (go) begin
-      case (dst)
-        DstTmp: tmp <= result[LoopWordWidth-1:0];
-        DstRegA: reg_a <= result[LoopWordWidth-1:0];
-        DstRegB: reg_b <= result[LoopWordWidth-1:0];
-        DstRegC: reg_c <= result[LoopWordWidth-1:0];
-        DstRegD: reg_d <= result[LoopWordWidth-1:0];
-        DstRegE: reg_e <= result[LoopWordWidth-1:0];
-        DstRegF: reg_f <= result[LoopWordWidth-1:0];
-        DstPowerSum: power_total <= result[LoopWordWidth-1:0];
-        DstPairSum: pair_total <= result[LoopWordWidth-1:0];
-        DstLaneSum: lane_total <= result[LoopWordWidth-1:0];
-        default: ;
-      endcase
-    end
+  // Word registers, each behind its own clock gate
+  localparam int unsigned NumWords = 10;
+
+  logic [NumWords-1:0][LoopWordWidth-1:0] words;
+  logic [NumWords-1:0] word_clk;
+
+  for (genvar w = 0; w < NumWords; w++) begin : g_word
+    tic_clock_gate u_gate (
+        .clk(clk),
+        .enable(go && dst == loop_dst_e'(int'(DstTmp) + w)),
+        .gated_clk(word_clk[w])
+    );
+
+    always_ff @(posedge word_clk[w]) words[w] <= result[LoopWordWidth-1:0];
   end
+
+  assign tmp = words[0];
+  assign reg_a = words[1];
+  assign reg_b = words[2];
+  assign reg_c = words[3];
+  assign reg_d = words[4];
+  assign reg_e = words[5];
+  assign reg_f = words[6];
+  assign power_total = words[7];
+  assign pair_total = words[8];
+  assign lane_total = words[9];
 
   logic unused_carry;
   assign unused_carry = sum_carry;
