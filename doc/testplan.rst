@@ -606,10 +606,11 @@ Bound checkers
      - Candidates 32 to 63 words apart, first candidate at r+2, windows and
        counted words only from qualified words
    * - ``tic_loop_step_checker``
-     - Vector sum T exact, step values in range, T cleared and the range
-       changed only with no lane in flight
+     - Vector sum T exact when a zero-sum pass takes it, every written value
+       in its coefficient range (a frozen skew loop in the 12-bit field)
    * - ``tic_loop_checker``
-     - Commit cycle, frozen loops kept, lane means, loop writes only in TRACK,
+     - Commit cycle, program done before it, shadow writes of a loop only in
+       its slot, frozen loops kept, lane means, loop writes only in TRACK,
        a frozen loop writes back its active values, a learned vector without
        a clamped lane sums to zero
 
@@ -695,10 +696,10 @@ the whole target took 3 min 44 s with ``JOBS=2``.
    * - The vector sum T from which the zero-sum step starts equals the sum of
        the step values written since the loop's clear, and every step value
        lies in its coefficient range
-     - ``tic_loop_step`` (``loop_step``)
-     - k-induction
-     - 6
-     - proved
+     - ``tic_loop``
+     - simulation
+     -
+     - checked by ``make test`` and ``make unit`` only
    * - A loop that learned without a clamped lane commits a vector that sums
        to exactly zero
      - ``tic_loop``
@@ -799,9 +800,6 @@ most of them are proved in another set:
 * ``seq``: the register block's guarantees proved in ``regs``, the bank's
   busy covering a commit pulse and the three cycles after it, and the loop
   engine's mode hold equal to its update busy.
-* ``loop_step``: the loop engine clears T only when no step value is in
-  the last pipeline stage and holds both ranges (offset and skew) while lanes are in flight, both
-  checked in simulation by ``tic_loop_step_checker``.
 * ``capture``: TRACK in force in the cycle after an accumulation starts, and
   LOG_WINDOWS in 12..16. The candidates are not visible at the unit's ports,
   so the spacing is proved with every word qualified, where every candidate
