@@ -622,12 +622,21 @@ uint32_t Bench::expect_clock(const EdgeInputs& in) {
       }
       break;
     case Phase::kStarting:
+      e.lfsr_start = e.lfsr;
       e.result = tic::compute_update(sums_, acc_log_windows_, live, active_, e.gears, e.update_count,
                                      e.lfsr);
       e.config = live;
       e.phase = Phase::kComputed;
       break;
     case Phase::kComputed:
+      // Every field as read in its named cycle of the update, and the
+      // results again once the skew loop's fields are in
+      if (cycle_ - e.start <= tic::kReadMonitors) tic::read_config(e.config, live, cycle_ - e.start);
+      if (cycle_ - e.start == tic::kReadStep[2]) {
+        e.lfsr = e.lfsr_start;
+        e.result = tic::compute_update(sums_, acc_log_windows_, e.config, active_, e.gears, e.update_count,
+                                       e.lfsr);
+      }
       if (in.commit) {
         expect_commit();
         events |= kEventDone;

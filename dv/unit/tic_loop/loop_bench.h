@@ -227,6 +227,7 @@ class Bench {
     std::array<Health, kLoops> health{};
     std::array<Gear, kLoops> gears{};
     uint16_t lfsr = tic::kDitherSeed;
+    uint16_t lfsr_start = tic::kDitherSeed;
     uint32_t update_count = 0;
     uint64_t starve = 0;
     UpdateResult result;
