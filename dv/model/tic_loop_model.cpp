@@ -10,7 +10,6 @@ namespace tic {
 
 namespace {
 
-constexpr Wide kWordMin = -(Wide{1} << (kWordBits - 1));
 constexpr Wide kWordMax = (Wide{1} << (kWordBits - 1)) - 1;
 constexpr Wide kOperandMin = -(Wide{1} << (kOperandBits - 1));
 constexpr Wide kOperandMax = (Wide{1} << (kOperandBits - 1)) - 1;
@@ -64,14 +63,20 @@ Wide shift_signed(Wide value, int shift) {
   return value >= 0 ? value >> shift : ~((~value) >> shift);
 }
 
-Wide sat_word(Wide value) { return std::clamp(value, kWordMin, kWordMax); }
-
-// A left shift by 40 or more saturates any non-zero word
-Wide shift_word(Wide value, int shift) {
-  if (shift >= 0) return shift_signed(value, shift);
-  if (value == 0) return 0;
-  return sat_word(shift_signed(value, std::max(shift, -40)));
+Wide sat_width(Wide value, int width) {
+  const Wide limit = Wide{1} << (width - 1);
+  return std::clamp(value, -limit, limit - 1);
 }
+
+// A left shift by 64 or more saturates any non-zero value below 2^60
+Wide shift_width(Wide value, int shift, int width) {
+  if (shift >= 0) return shift_signed(value, shift);
+  return sat_width(shift_signed(value, std::max(shift, -64)), width);
+}
+
+Wide sat_word(Wide value) { return sat_width(value, kWordBits); }
+
+Wide shift_word(Wide value, int shift) { return shift_width(value, shift, kWordBits); }
 
 Mantissas mantissas(const StatSums& sums) {
   Mantissas m;
@@ -213,18 +218,21 @@ LaneErrors skew_errors(const StatSums& sums) {
   const Wide norm = a * (std::max<Wide>(0, a - b) >> 1);
   const int shift = lead(norm) + k - d - kSkewNormShift - kSkewGuardBits;
 
-  // Prefix sums with four guard bits, then their mean removed
+  // Prefix sums with four guard bits, then their mean removed. At low
+  // frequencies the sums pass 2^19 in most updates, and a 20-bit chain that
+  // saturated there would turn the signs of the later lanes, so the chain
+  // takes two words.
   std::array<Wide, kLanes> p{};
   for (int lane = 0; lane + 1 < kLanes; ++lane) {
     const Wide q = 2 * (a * dr[lane]) - b * dp[lane] - b * dp[lane + 1];
-    p[lane + 1] = sat_word(p[lane] + shift_word(q, shift));
+    p[lane + 1] = sat_width(p[lane] + shift_width(q, shift, kChainBits), kChainBits);
   }
   Wide mean = 0;
   for (const Wide value : p) mean += shift_signed(value, kSkewGuardBits);
 
   LaneErrors n{};
   for (int lane = 0; lane < kLanes; ++lane) {
-    n[lane] = shift_signed(sat_word(mean - p[lane]), kSkewGuardBits);
+    n[lane] = sat_word(shift_signed(sat_width(mean - p[lane], kChainBits), kSkewGuardBits));
   }
   return n;
 }

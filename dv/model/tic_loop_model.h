@@ -40,8 +40,9 @@ constexpr uint32_t kConcBlocksNeeded = 1024;
 constexpr int kConcLogBlocks = 10;
 constexpr int kConcMantissaBits = 18;
 
-// Guard bits of the skew prefix sums
+// The skew prefix sums take two words and four guard bits
 constexpr int kSkewGuardBits = 4;
+constexpr int kChainBits = 2 * kWordBits;
 
 // Steps
 constexpr uint16_t kDitherSeed = 0xACE1u;
@@ -131,8 +132,11 @@ Wide mag(Wide value);
 // Shift right by `shift`, or left by -shift, rounding towards minus infinity
 Wide shift_signed(Wide value, int shift);
 
-// 20-bit words: saturation, and sh(x, k), a right shift for k >= 0 and a
-// left shift that saturates to the word for k < 0
+// Words of `width` bits: saturation, and sh(x, k), a right shift for k >= 0
+// and a left shift that saturates to the word for k < 0. sat_word and
+// shift_word are the 20-bit forms.
+Wide sat_width(Wide value, int width);
+Wide shift_width(Wide value, int shift, int width);
 Wide sat_word(Wide value);
 Wide shift_word(Wide value, int shift);
 

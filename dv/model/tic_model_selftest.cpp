@@ -976,11 +976,14 @@ int width(Big x) {
 
 int leading(Big x) { return x >= 1 ? width(x) - 1 : 0; }
 Big magnitude(Big x) { return x < 0 ? -x - 1 : x; }
-Big word(Big x) { return std::min(std::max(x, -power_of_two(19)), power_of_two(19) - 1); }
+Big clamp_bits(Big x, int width) {
+  return std::min(std::max(x, -power_of_two(width - 1)), power_of_two(width - 1) - 1);
+}
+Big word(Big x) { return clamp_bits(x, 20); }
 
-Big sh(Big x, int k) {
+Big sh(Big x, int k, int width = 20) {
   if (k >= 0) return floor_div(x, power_of_two(std::min(k, 100)));
-  return word(x * power_of_two(std::min(-k, 60)));
+  return clamp_bits(x * power_of_two(std::min(-k, 70)), width);
 }
 
 struct Reduced {
@@ -1043,12 +1046,13 @@ std::array<Big, 16> skew_errors(const tic::StatSums& s) {
   const int sq = leading(norm) + k - d - 15;
   Big prefix[16] = {};
   for (int l = 0; l < 15; ++l) {
-    prefix[l + 1] = word(prefix[l] + sh(2 * a * dr[l] - b * dp[l] - b * dp[l + 1], sq - 4));
+    const Big q = 2 * a * dr[l] - b * dp[l] - b * dp[l + 1];
+    prefix[l + 1] = clamp_bits(prefix[l] + sh(q, sq - 4, 40), 40);
   }
   Big mean = 0;
   for (int l = 0; l < 16; ++l) mean += floor_div(prefix[l], 16);
   std::array<Big, 16> n{};
-  for (int l = 0; l < 16; ++l) n[l] = floor_div(word(mean - prefix[l]), 16);
+  for (int l = 0; l < 16; ++l) n[l] = word(floor_div(clamp_bits(mean - prefix[l], 40), 16));
   return n;
 }
 
@@ -1178,6 +1182,24 @@ void test_loop_errors() {
     skew_ok = skew_ok && static_cast<long long>(n[lane]) == want[lane];
   }
   check(skew_ok, "skew errors of one excess pair product");
+
+  // Near DC the prefix sums pass 2^19. R = 2^20 - 2^13 and R[3] higher by
+  // 2^12: r = 8128, r[3] = 8160, SR = 130080, a = 4096, b = 4065,
+  // N = 4096 * 15 = 61440, sq = 15 + 5 - 15 = 5. Dr = -32 and Dr[3] = 480,
+  // t = (8192 Dr) >>> 1 = -131072 and 1966080. p = 0, -131072, -262144,
+  // -393216, 1572864, 1441792, .. 131072 in two words, pm = 589824 and
+  // n = (pm - p) >>> 4, the pattern above 512 times larger.
+  sums.pair.fill((int64_t{1} << 20) - (1 << 13));
+  sums.pair[3] += 1 << 12;
+  n = tic::skew_errors(sums);
+  const long long want_dc[tic::kLanes] = {36864,  45056,  53248,  61440,  -61440, -53248,
+                                          -45056, -36864, -28672, -20480, -12288, -4096,
+                                          4096,   12288,  20480,  28672};
+  skew_ok = true;
+  for (int lane = 0; lane < tic::kLanes; ++lane) {
+    skew_ok = skew_ok && static_cast<long long>(n[lane]) == want_dc[lane];
+  }
+  check(skew_ok, "skew errors with prefix sums past 2^19");
 
   // Every error function and update test against the second implementation,
   // on statistics of random widths that reach every class shift
