@@ -360,10 +360,13 @@ gls:
 	@grep "^gls:" $(GLS_DIR)/vvp.log
 	@grep -q "^gls: PASS" $(GLS_DIR)/vvp.log
 
-# Algorithm study, outside CI
+# Algorithm study, outside CI. STUDY_OPTIONS passes options to the study,
+# e.g. STUDY_OPTIONS="--arith both --jobs 3" compares the update arithmetics.
+
+STUDY_OPTIONS ?=
 
 study:
-	python3 dv/study/run_study.py --out $(BUILD)/study
+	python3 dv/study/run_study.py --out $(BUILD)/study $(STUDY_OPTIONS)
 
 clean:
 	rm -rf $(BUILD)

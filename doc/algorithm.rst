@@ -194,31 +194,62 @@ Sequence
 ~~~~~~~~
 
 The accumulation ends with its N-th window at word n_last, and its
-statistics are complete in cycle ``n_last + 48`` (*Statistics timing* in the
-interface specification). The update starts in that cycle. The loop engine
-then reads the lane RAM, computes the three loops in the order below, writes
-the 48 shadow coefficients and requests a commit. A frozen loop writes its
-active values, so its coefficients are held bit-exactly. The commit takes
-effect in cycle ``a = n_last + 1024``, which is the commit cycle of the
-*Coefficient bank* section of the interface specification. Offsets and gains
-are loaded at the end of cycle a+1, skews at the end of cycle a+4, and output
-words from cycle a+7 use the new set. The next accumulation starts in cycle a
-(first candidate a+2). The fixed delay leaves the engine about 970 cycles,
-well over what it needs, so the commit cycle never depends on the data.
+statistics are complete in cycle ``u0 = n_last + 48`` (*Statistics timing*
+in the interface specification). The update starts in that cycle. The loop
+engine is word-serial: it reads the lane RAM, works in 20-bit words around
+the shared statistics multiplier and runs a fixed program whose phases each
+have a slot of their own:
 
-If STATUS.SNAP_LOCK reads 1 in cycle n_last + 1024, the commit waits. It
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycles
+     - Phase
+   * - from u0
+     - class shifts and sums of the statistics
+   * - from u0 + 256
+     - update tests
+   * - from u0 + 1024
+     - offset loop and its 16 shadow writes
+   * - from u0 + 2560
+     - gain loop and its 16 shadow writes
+   * - from u0 + 4096
+     - skew loop and its 16 shadow writes
+   * - from u0 + 7936
+     - monitor compares
+
+A frozen loop writes its active values in its slot, so its coefficients are
+held bit-exactly. The commit takes effect in cycle ``a = n_last + 8192``,
+which is the commit cycle of the *Coefficient bank* section of the interface
+specification. Offsets and gains are loaded at the end of cycle a+1, skews
+at the end of cycle a+4, and output words from cycle a+7 use the new set.
+The next accumulation starts in cycle a (first candidate a+2). The program
+ends well before a, so the commit cycle never depends on the data.
+
+The update does not copy its configuration when it starts. Each field is
+read in one named cycle of the program, the first cycle of the phase that
+uses it, and the engine keeps what it needs of the field until the commit.
+The cycles are listed in *Loop update timing* of the interface
+specification. A host that changes a field during an update therefore
+changes the update only if the write completes before the field's cycle.
+A loop's gear advance at the commit uses that loop's step fields as the
+update read them. LOG_WINDOWS and QUAL_LEVEL are taken when an accumulation
+starts.
+
+If STATUS.SNAP_LOCK reads 1 in cycle n_last + 8192, the commit waits. It
 takes effect in the first later cycle in which STATUS.SNAP_LOCK reads 0, and
 that cycle is a for the timing above. The lock already counts in the cycle
 after a SNAPSHOT write completes, although SNAP_LOCK reads 1 only from the
 cycle after that. The loops show REASON 9 while the commit waits.
 
-STATUS.UPDATE_BUSY is high from cycle n_last + 48 up to and including cycle
-a+4, and the mode in force does not change in that time. UPDATE_COUNT
-increments, the HEALTH fields and GEAR take the results of the update, and
-IRQ_STATUS.UPDATE_DONE is set at the end of cycle a.
-WINDOW_COUNT shows the windows of the accumulation in progress. It holds N
-from the end of the accumulation until the next one starts in cycle a, and
-reads zero from cycle a+1. A soft reset during the update discards it.
+STATUS.UPDATE_BUSY is high from cycle u0 up to and including cycle a+4, and
+the mode in force does not change in that time. UPDATE_COUNT increments, the
+HEALTH fields and GEAR take the results of the update, and
+IRQ_STATUS.UPDATE_DONE is set at the end of cycle a. WINDOW_COUNT shows the
+windows of the accumulation in progress. It holds N from the end of the
+accumulation until the next one starts in cycle a, and reads zero from cycle
+a+1. A soft reset during the update discards it.
 
 This includes a soft reset that acts at the end of the commit cycle a
 itself. Its CMD write completes in cycle a-1, before the commit window that
@@ -232,34 +263,85 @@ so its first candidate is a+2, as it would have been after the commit.
 
 An update always commits, even when all three loops are frozen. An
 accumulation that has ended but whose update has not yet started in cycle
-n_last + 48 is discarded when TRACK is left before that cycle, and no update
-is made for it.
-LOG_WINDOWS and QUAL_LEVEL are taken when an accumulation starts, and every
-other configuration field when its update starts, in cycle n_last + 48.
+u0 is discarded when TRACK is left before that cycle, and no update is made
+for it.
 
 Sums and mantissas
 ~~~~~~~~~~~~~~~~~~
 
+The statistics are far wider than the engine's 20-bit words, so the engine
+reads each one through a shift that is common to its class. We use the
+following notation throughout the update:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Term
+     - Meaning
+   * - W20
+     - 20-bit two's complement word, -2^19 to 2^19 - 1; ``sat20(x)`` clamps to it
+   * - ``bits(x)``
+     - number of bits of x >= 0, with ``bits(0) = 0``
+   * - ``lead(x)``
+     - ``bits(x) - 1`` for x >= 1, and 0 for x = 0
+   * - ``mag(x)``
+     - x for x >= 0 and ``-x - 1`` for x < 0 (x XOR its sign, no negation)
+   * - ``x >>> k``
+     - arithmetic shift right, rounding towards minus infinity
+   * - ``sh(x, k)``
+     - ``x >>> k`` for k >= 0, and ``sat20(x * 2^-k)`` for k < 0
+
+A first pass over the lane RAM and the lane sums ORs the magnitudes of each
+class and sets its class shift:
+
 .. code-block:: text
 
-   SP = sum of P[l]     44 bits unsigned
-   SR = sum of R[l]     45 bits signed
-   SM = sum of M[l]     35 bits signed
+   e = max(0, bits(OR over l of (P[l] | mag(R[l]))) - 14)     window products
+   f = max(0, bits(OR over l of mag(M[l])) - 14)              lane sums
 
-   E  = max(0, bits(SP) - 25)
-   mP = SP >> E                         25 bits unsigned
-   mR = sat(SR >>> E, -2^26, 2^26 - 1)  27 bits signed
+Every later use reads a statistic as a 15-bit signed mantissa:
 
-SP/16 is the mean lane power (P-bar) and SR/16 the mean neighbour product
-(R-bar), both summed over N windows. For a tone of angular frequency w
-(radians per sample), SR/SP is close to cos w.
+.. code-block:: text
+
+   p[l] = P[l] >> e      0 .. 2^14 - 1
+   r[l] = R[l] >>> e     -2^14 .. 2^14 - 1
+   m[l] = M[l] >>> f     -2^14 .. 2^14 - 1
+
+A second pass forms the sums and, whenever a test or a loop needs them, the
+deviations of the lanes from their mean, all exactly in W20:
+
+.. code-block:: text
+
+   SP = p[0] + ... + p[15]        0 .. 2^18 - 1
+   SR = r[0] + ... + r[15]        -2^18 .. 2^18 - 1
+   SM = m[0] + ... + m[15]        -2^18 .. 2^18 - 1
+   Dp[l] = 16 p[l] - SP
+   Dr[l] = 16 r[l] - SR
+   Dm[l] = 16 m[l] - SM           all within ±2^19
+
+P and R share one shift because the tests and the skew statistic add and
+subtract them (``SP + SR``, ``SP - SR``, ``p[0] + p[1] - 2 r[0]``), which is
+only meaningful at one scale. A mantissa carries 15 bits and not 16 so that
+sixteen of them, and every deviation 16 x - S, fit W20 without a guard. SP/16
+stands for the mean lane power (P-bar) and SR/16 for the mean neighbour
+product (R-bar), both times 2^-e. For a tone of angular frequency w (radians
+per sample), SR/SP is close to cos w.
+
+As an example, a -1 dBFS tone at W = 12 gives P[l] of about 2.7e10 (35
+bits), so e = 21, each p[l] is about 13,000 and SP about 208,000. Each lane
+keeps a resolution of about 1 in 13,000 of its power, well below the
+window-phase term of about 2^(1 - W/2) of the mean lane power (3 % at
+W = 12), and the floor of the shift varies from update to update like a
+dither.
 
 Update tests
 ~~~~~~~~~~~~
 
 The tests below are evaluated once per update on the statistics of that
-update. Each loop takes the first reason in the order of the table that
-applies to it, and learns only when none applies.
+update, with the fields read in cycle u0 + 256. Each loop takes the first
+reason in the order of the table that applies to it, and learns only when
+none applies.
 
 .. list-table::
    :header-rows: 1
@@ -282,7 +364,7 @@ applies to it, and learns only when none applies.
      - overload
    * - 3
      - low power (3)
-     - ``(SP >> (W + 4)) < POWER_FLOOR``
+     - ``SP < Fs``, with Fs below
      - gain, skew
      - too little signal
    * - 4
@@ -292,23 +374,35 @@ applies to it, and learns only when none applies.
      - tone on or near k·fs/16
    * - 5
      - spread (6)
-     - for some l, ``|16 P[l] - SP| > (SP >> SPREAD_SHIFT)`` or
-       ``|16 R[l] - SR| > (SP >> SPREAD_SHIFT)``
+     - for some l, ``|Dp[l]| > (SP >> SPREAD_SHIFT)`` or
+       ``|Dr[l]| > (SP >> SPREAD_SHIFT)``
      - gain, skew
      - tone on k·fs/32
    * - 6
      - near fs/2 (7)
-     - ``((SP + SR) << NYQUIST_SHIFT) < SP``
+     - ``sh(SP + SR, -NYQUIST_SHIFT) < SP``
      - skew
      - cos w close to -1
    * - 7
      - near DC (8)
-     - ``((SP - SR) << DC_SHIFT) < SP``
+     - ``sh(SP - SR, -DC_SHIFT) < SP``
      - skew
      - cos w close to +1
 
+The low-power test compares the mean square of the tap over the windows,
+``SP 2^e / 2^(W + 4)``, with POWER_FLOOR. The floor is brought to the scale
+of SP instead, and saturated for this one operand in both directions:
+
+.. code-block:: text
+
+   k  = e - W - 4
+   Fs = min(POWER_FLOOR >> k, 2^19 - 1)          k >= 0
+   Fs = min(POWER_FLOOR * 2^-k, 2^19 - 1)        k < 0
+
 POWER_FLOOR is the mean square of the tap, in (1/2 LSB)^2. The reset value of
-4096 corresponds to an rms of 32 LSB. With the chosen NYQUIST_SHIFT of 6 the
+4096 corresponds to an rms of 32 LSB. The near fs/2 and near DC tests shift
+a sum that fits W20 to the left with saturation, which cannot change their
+outcome, because SP is below 2^18. With the chosen NYQUIST_SHIFT of 6 the
 skew loop freezes above about 0.472 fs, and with DC_SHIFT of 8 below about
 0.014 fs. A DC_SHIFT of 6 would freeze the skew loop up to 0.028 fs, which
 takes in the specified band edge at 0.02 fs.
@@ -326,13 +420,23 @@ with the signal (the fs/2 tone of 48 LSB in *Corner cases*).
 Offset test. The loop's estimate of the offset of lane l, relative to the lane
 mean, is ``o[l] - mo + 2 (16 M[l] - SM) / C`` in offset LSB, where o[l] is the
 active offset and mo the floored lane mean of the active offsets. The test
-fires when it lies beyond 40 LSB for any lane:
+fires when it lies beyond 40 LSB (2560 offset LSB) for any lane. Without a
+divide, the engine scales the comparison by 2^-lead(C) and reads C as an
+8-bit mantissa cm:
 
 .. code-block:: text
 
-   SO = o[0] + ... + o[15]
-   mo = SO >>> 4
-   |C * (o[l] - mo) + 2 * (16 * M[l] - SM)| > C * 2560
+   SO    = o[0] + ... + o[15]
+   mo    = SO >>> 4
+   kc    = lead(C)
+   cm    = C >> (kc - 7)  for kc >= 7,  C << (7 - kc)  for kc < 7     128..255, 0 for C = 0
+   n0[l] = sh(Dm[l], kc - 1 - f)                      the offset error of the offset loop
+   fires when, for some l, |((cm * (o[l] - mo)) >>> 7) + n0[l]| > 20 * cm
+
+The sum is taken exactly (it needs 21 bits), and the engine may saturate it
+to W20, since ``20 * cm`` is below 2^13. cm is C to within its leading 8
+bits, so the limit moves by less than 1 % (0.3 LSB) against the full-width
+form ``|C (o[l] - mo) + 2 (16 M[l] - SM)| > 2560 C``.
 
 The active offsets are taken against their lane mean because the range is
 specified that way. A host-loaded set with a common offset of 50 LSB in every
@@ -346,40 +450,48 @@ lane at the range edge reads 32 LSB times its gain correction plus the noise
 content of its lane mean. With band noise a limit of 34 LSB froze the offset
 loop in 12 of 40 updates.
 
-Concentration test. When J = 1024 blocks were completed:
+Concentration test. When J = 1024 blocks were completed, BQ and BS are read
+with an even shift h, so that the square of bs takes exactly 2h:
 
 .. code-block:: text
 
-   V = (BQ >> 10) - (BS >>> 10)^2
-   X = (P[0] + P[1] - 2 * R[0]) >> W
-   fires when 4 * V > (X >> CONC_SHIFT)
+   h  = max(0, bits(BQ >> 10) - 18), rounded up to an even number
+   bq = BQ >> (10 + h)                   below 2^18
+   bs = (BS >>> 10) >>> (h / 2)          14 bits signed
+   V  = bq - bs * bs                     exact, W20
+   X  = p[0] + p[1] - 2 * r[0]
+   fires when V > sh(X, W + CONC_SHIFT + h + 2 - e)
 
-X is the mean square of ``v[0] - v[1]`` over the windows, and 4V the variance
-of the 64-word block averages of ``s0 - s1``. A tone within about 0.0008 fs of
-k·fs/16 (k = 1..8) puts most of its lane-difference power into the block
-averages, while a tone further away or band noise puts a small fraction there
-(about 1/64 for white noise). With fewer than 1024 blocks the test does not
-fire. It cannot tell a tone exactly on k·fs/16 from a true offset, which is
-what the offset test is for, and it also fires for tones below about 0.0005
-fs, whose lane difference is itself slow.
+V is the variance of the 64-word block averages of ``s0 - s1`` times 2^-h,
+and ``X 2^e / 2^W`` the mean square of ``v[0] - v[1]`` over the windows. The
+test is the full-width ``4 (BQ/2^10 - (BS/2^10)^2) > ((P[0] + P[1] - 2 R[0])
+>> W) >> CONC_SHIFT`` with both sides brought to the scale of V. A tone within
+about 0.0008 fs of k·fs/16 (k = 1..8) puts most of its lane-difference power
+into the block averages, while a tone further away or band noise puts a small
+fraction there (about 1/64 for white noise). With fewer than 1024 blocks the
+test does not fire. It cannot tell a tone exactly on k·fs/16 from a true
+offset, which is what the offset test is for, and it also fires for tones
+below about 0.0005 fs, whose lane difference is itself slow.
 
 Offset loop
 ~~~~~~~~~~~
 
 .. code-block:: text
 
-   n[l] = (16 * M[l] - SM) >>> (lead(C) - 1)         l = 0..15
+   n[l] = sh(Dm[l], lead(C) - 1 - f)                   l = 0..15
 
-n[l] is the offset error of lane l in offset LSB, too large by the factor
-``C / 2^lead(C)`` (1 to 2), because the normalisation uses the leading one of
-C instead of a divide. When C = 2^18 the normalisation is exact.
+n[l] is the offset error of lane l in offset LSB, ``2 (16 M[l] - SM) / C``,
+too large by the factor ``C / 2^lead(C)`` (1 to 2), because the normalisation
+uses the leading one of C instead of a divide. When C = 2^18 the
+normalisation is exact. For a small C the shift turns left and saturates to
+W20.
 
 Gain loop
 ~~~~~~~~~
 
 .. code-block:: text
 
-   n[l] = (SP - 16 * P[l]) >>> (lead(SP) - 15)        l = 0..15
+   n[l] = sh(-Dp[l], lead(SP) - 15)                    l = 0..15
 
 A lane whose gain is high by a fraction g has P[l] high by about 2g, so n[l]
 is -g in gain LSB (2^-16), again too large by ``SP / 2^lead(SP)``.
@@ -387,40 +499,85 @@ is -g in gain LSB (2^-16), again too large by ``SP / 2^lead(SP)``.
 Skew loop
 ~~~~~~~~~
 
-The skew loop uses a gain-compensated pair statistic. For l = 0..14:
+The skew loop uses a gain-compensated pair statistic. In full width it is
 
 .. code-block:: text
 
-   A[l] = mP * R[l]                                  67 bits signed
-   B[l] = mR * P[l]                                  68 bits signed (l = 0..15)
-   q[l] = 2 * A[l] - B[l] - B[l+1]                   70 bits signed
-
-   p[0]   = 0
-   p[l+1] = p[l] + q[l]                              l = 0..14
-   pm     = (p[0] + ... + p[15]) >>> 4
-   e[l]   = pm - p[l]                                l = 0..15
-   n[l]   = e[l] >>> (lead(mP * (mP - mR)) + E - 20)
+   q[l] = 2 SP R[l] - SR (P[l] + P[l+1])              l = 0..14
 
 For a tone, ``R[l] - (SR/SP) (P[l] + P[l+1]) / 2`` depends on the delay
-difference of lanes l and l+1 and, to first order, not on their gains, and the window-phase
-noise that swamps the plain form ``R[l] - SR/16`` is reduced by sin²w.
-q[l] is that quantity times 2 mP. The prefix sum turns the differences into
-lane delays relative to lane 0, and pm removes their mean. R[15], the pair of
-lane 15 and lane 0 of word n+1, is not needed, since the fifteen differences
-within a word fix the sixteen delays up to their mean.
+difference of lanes l and l+1 and, to first order, not on their gains, and
+the window-phase noise that swamps the plain form ``R[l] - SR/16`` is reduced
+by sin²w. The two products of q are nearly equal, and their difference, the
+mismatch, is about 10^-3 of either. Formed from narrow operands, each product
+would lose the difference in its rounding. With ``R[l] = (SR + Dr[l]) / 16``
+and ``P[l] = (SP + Dp[l]) / 16`` the common part ``2 SP SR / 16`` cancels
+exactly, and
 
-The normaliser ``mP (mP - mR) 2^E`` stands for P-bar (P-bar - R-bar), which
-follows the estimator's sensitivity ``w sin w`` within a factor of 0.8 to 2
-over the band. The gain of the skew loop is therefore 0.4 to 2 times its gain
-at low frequency, including the leading-one factor. The near-DC test keeps
-``mP - mR`` positive whenever the loop learns, as long as DC_SHIFT is at most
-24. Larger DC_SHIFT values are reserved, because with a strong DC input they
-let the loop learn with ``mP - mR = 0``.
+.. code-block:: text
 
-The products A and B and ``mP (mP - mR)`` are formed by the shared multiplier
-in 13-bit limbs, about 20 multiplier cycles per lane. The engine borrows the
-multiplier while capture is stopped, and it must finish the whole update,
-shadow writes included, within the fixed commit delay below.
+   16 q[l] = 2 SP Dr[l] - SR (Dp[l] + Dp[l+1])
+
+is the same statistic on lane deviations. The engine forms this form, so the
+common part is gone before any operand is narrowed, and only the mismatch
+passes through the multiplier:
+
+.. code-block:: text
+
+   k     = max(0, bits(SP) - 13)
+   a     = SP >> k                                       0 .. 2^13 - 1
+   b     = sat(SR >>> k, -2^13, 2^13 - 1)
+   d     = max(0, bits(OR over l of (mag(Dp[l]) | mag(Dr[l]))) - 13)
+   dp[l] = Dp[l] >>> d,  dr[l] = Dr[l] >>> d             -2^13 .. 2^13 - 1
+   N     = a * ((max(0, a - b)) >> 1)                     below 2^26
+   sq    = lead(N) + k - d - 15
+
+   q[l]   = 2 (a * dr[l]) - b * dp[l] - b * dp[l+1]       l = 0..14, exact, 29 bits
+   t[l]   = sh40(q[l], sq - 4)
+   p[0]   = 0
+   p[l+1] = sat40(p[l] + t[l])                            l = 0..14
+   pm     = (p[0] >>> 4) + ... + (p[15] >>> 4)            exact in 40 bits
+   e[l]   = sat40(pm - p[l])
+   n[l]   = sat20(e[l] >>> 4)                             l = 0..15
+
+a, b, dp and dr are operands of the shared multiplier (13 bits and a sign).
+The prefix sum turns the pair differences into lane delays relative to lane 0,
+and pm removes their mean. The four guard bits of t keep the rounding of the
+prefix sums below one skew LSB, and the zero-sum fill removes any common
+error that pm leaves. R[15], the pair of lane 15 and lane 0 of word n+1, is
+not needed, since the fifteen differences within a word fix the sixteen
+delays up to their mean.
+
+The prefix chain (t, p, pm and e) is the one place that takes two words:
+sat40 clamps to -2^39 .. 2^39 - 1 and sh40 is sh saturating to 40 bits. At
+low frequencies the normaliser is small and the window-phase noise of the
+pair products is large, so the prefix sums pass 2^19 in most updates at 0.02
+and 0.05 fs. A 20-bit chain saturates there, which shifts every later lane
+and can turn the sign of its error. In the study it cost 3.4 dB of image at
+0.05 fs (see *Update arithmetic*). Only n is brought back to W20. Its
+saturation at ±2^19 skew LSB (2 Ts) is far beyond any real skew, and at the
+reset settings it changes no step, since the step limit clips n at 2048 LSB.
+
+The normaliser ``N 2^(2k + 2e + 1)`` stands for SP (SP - SR) / 2, that is
+128 P-bar (P-bar - R-bar), which follows the estimator's sensitivity
+``w sin w`` within a factor of 0.8 to 2 over the band. The gain of the skew
+loop is therefore 0.4 to 2 times its gain at low frequency, including the
+leading-one factor. Whenever the loop learns, the near-DC test keeps
+``SP - SR`` at ``SP / 2^DC_SHIFT`` or more, and the low-power test keeps k at
+1 or more, so ``a - b`` is at least 4 as long as DC_SHIFT is at most 10 and
+POWER_FLOOR is not 0. Larger DC_SHIFT values are reserved, because the
+13-bit operands resolve ``SP - SR`` only to about 2^-12 of SP and let the
+loop learn with N = 0.
+
+As an example, take P[l] = 2^20 and R[l] = 2^19 in every lane, with R[3]
+higher by 2^10 (lanes 3 and 4 sampled closer together than the others).
+Then e = 7, p = 8192, r = 4096 and r[3] = 4104, SP = 2^17 and SR = 65544.
+k = 5 gives a = 4096 and b = 2048. Dp is zero, Dr is -8 except Dr[3] = 120,
+so d = 0. N = 2^22 and sq = 12, so t[l] = (8192 Dr[l]) >>> 8 is -256, and
+3840 for l = 3. The prefix sums run 0, -256, -512, -768, 3072, 2816 down to
+256, pm = 1152, and n[l] = (1152 - p[l]) >>> 4 gives 72, 88, 104, 120 for
+lanes 0 to 3 and -120, -104 up to 56 for lanes 4 to 15: lanes 0 to 3 are
+moved one way and lanes 4 to 15 the other.
 
 Steps and commit
 ~~~~~~~~~~~~~~~~
@@ -434,10 +591,14 @@ gear count before the update (L is 0 for k >= 16):
 
 .. code-block:: text
 
-   n'[l] = sat(n[l], -2^23, 2^23 - 1)
-   st[l] = sat((n'[l] + d[l]) >>> SHIFT, -L, L)
+   st[l] = sat((n[l] + d[l]) >>> SHIFT, -L, L)
    st[l] = st[l] - (c[l] >>> LEAK_SHIFT)             only if LEAK_SHIFT != 0
    v[l]  = sat(c[l] + st[l], lo, hi)
+
+n[l] is a W20 word and ``n[l] + d[l]`` needs 21 bits, so the engine keeps the
+carry. For SHIFT above 16, where the dither is ``s << (SHIFT - 16)``,
+``((n[l] >>> (SHIFT - 16)) + s) >>> 16`` gives the identical result within
+20 bits.
 
 The skew range of ±1510 is 1 ps (0.00576 Ts) in skew LSB of 2^-18 Ts, the
 specified correction range. The zero-sum step below keeps the lane mean at
@@ -453,7 +614,7 @@ learning down to 0.02 fs, the near-DC test freezes it below about 0.014 fs,
 and the range and the limit bound the walk. At the reset settings the skew
 loop's L is 1024 in gear 0 and 16 (0.01 ps) in its final gear 6. Since SHIFT
 grows by one with every gear, ``L * 2^SHIFT`` stays at 2048 in every gear, so
-the limit clips n' at 2048 LSB (1.4 ps) throughout, as STEP_MAX alone does in
+the limit clips n at 2048 LSB (1.4 ps) throughout, as STEP_MAX alone does in
 gear 0. An error inside the range is hardly touched, while the large
 excursions that the window-phase noise gives the statistic at low
 frequencies no longer move a lane by more than L.
@@ -575,8 +736,9 @@ of the commit cycle a. A monitor is a run counter and a flag:
 
 The run counters saturate at 255. The largest step is compared with the
 thresholds before LAST_STEP's saturation at 65535, so with leakage a step of
-up to 67,582 exceeds every DIV_THRESHOLD. The thresholds and counts are those taken
-when the update started, like every other configuration field. A flag
+up to 67,582 exceeds every DIV_THRESHOLD. The thresholds and counts are those the
+update read in cycle u0 + 7936 (*Loop update timing* in the interface
+specification). A flag
 changes only at a learned update, so a COUNT of 0 sets it at the next learned
 update, and a change of CONV_CFG or DIV_CFG between updates moves no flag.
 When a flag goes from 0 to 1, its IRQ_STATUS bit is set at the end of the
@@ -697,7 +859,9 @@ stimulus from the converter model. It covers the capture schedule, the
 qualification, the bit-exact correction path and tap for every word of each
 accumulation, the window products, lane means, clip count and concentration
 detector, the update tests, the loops, the rounding dither and the zero-sum
-commit, all in integer arithmetic as specified above. Only the two
+commit, all in integer arithmetic. The update runs in the full-width form of
+the earlier loop engine by default, and in the word-serial form specified
+above with ``--arith new`` (see *Update arithmetic*). Only the two
 least-squares references of *Candidates* are computed in double precision;
 they are yardsticks and not candidates for the RTL. It is a study model and
 not the verification reference, which is written from this document. A run of
@@ -787,7 +951,10 @@ Results of the chosen algorithm
 
 The chosen algorithm is the one specified above: the plain gain statistic, the
 gain-compensated skew statistic and the chosen defaults, on the window of
-*Statistics* (lanes 0 to 15 of word n and lane 0 of word n+1).
+*Statistics* (lanes 0 to 15 of word n and lane 0 of word n+1). The tables of
+this section and of the sections up to *Update arithmetic* were measured with
+the full-width update arithmetic, and *Update arithmetic* compares the
+word-serial form with it.
 
 .. list-table:: Image spur of the chosen algorithm (dBFS) after n updates
    :header-rows: 1
@@ -1890,6 +2057,290 @@ first updates every loop steps at its clamp, so a DIV_THRESHOLD below STEP_MAX
 would report a divergence during normal pull-in; the chosen 1024 leaves
 DIVERGED to a coefficient held at its range limit.
 
+Update arithmetic
+~~~~~~~~~~~~~~~~~
+
+The figures above were measured with the full-width update arithmetic of the
+earlier loop engine (44-bit sums, 25-bit mantissas of SP and SR, errors of up
+to 24 bits). The study also implements the word-serial arithmetic of this
+document, on its own statistics, and we ran both on the same stimuli, seeds
+and defaults: the ten main tones and the noise case, 40 updates at W = 12.
+
+.. code-block:: text
+
+   make study STUDY_OPTIONS="--arith both --jobs 3"
+
+``--arith`` takes ``old``, ``new`` or ``both``, and ``--cases`` limits the run
+to the named cases. With ``both`` the study runs the chosen algorithm in the
+old and the new arithmetic, and the old one a third time with the dither
+LFSR seeded with 0x1234 instead of 0xACE1. The third run changes nothing but
+the rounding dither, so its difference from the first (the "Second seed"
+columns) shows how far a figure moves with the noise of the loop alone. The
+run takes about 11 minutes and writes the tables below to
+``comparison.rst`` in its output folder.
+
+.. list-table:: Old and new update arithmetic, after update 40 (dBFS)
+   :header-rows: 1
+
+   * - Case
+     - Image, old
+     - Image, new
+     - Difference
+     - Second seed
+     - Offset, old
+     - Offset, new
+     - Difference
+     - Second seed
+   * - noise
+     - -60.0
+     - -60.0
+     - +0.0
+     - +0.1
+     - -73.1
+     - -73.1
+     - +0.0
+     - +0.1
+   * - t0.02
+     - -68.3
+     - -69.1
+     - -0.8
+     - -0.1
+     - -103.5
+     - -102.4
+     - +1.1
+     - -1.2
+   * - t0.05
+     - -63.9
+     - -63.6
+     - +0.3
+     - +0.1
+     - -105.6
+     - -109.6
+     - -4.0
+     - -1.0
+   * - t0.10
+     - -65.2
+     - -65.1
+     - +0.1
+     - -0.0
+     - -102.5
+     - -100.3
+     - +2.2
+     - -3.3
+   * - t0.13
+     - -74.6
+     - -74.5
+     - +0.0
+     - -0.4
+     - -103.3
+     - -102.7
+     - +0.6
+     - -0.6
+   * - t0.25+
+     - -59.9
+     - -59.9
+     - -0.0
+     - +0.0
+     - -99.6
+     - -98.3
+     - +1.3
+     - +4.9
+   * - t0.25-
+     - -57.7
+     - -57.7
+     - +0.0
+     - -0.0
+     - -100.4
+     - -103.3
+     - -2.8
+     - +2.2
+   * - t3fs/32
+     - -70.5
+     - -70.4
+     - +0.1
+     - -0.0
+     - -107.7
+     - -104.1
+     - +3.7
+     - +1.2
+   * - t5fs/32
+     - -72.6
+     - -72.6
+     - +0.1
+     - -0.0
+     - -101.9
+     - -105.1
+     - -3.2
+     - -5.1
+   * - t0.31
+     - -59.6
+     - -59.6
+     - +0.0
+     - -0.0
+     - -101.5
+     - -99.7
+     - +1.8
+     - -3.7
+   * - t0.40
+     - -55.4
+     - -55.4
+     - -0.0
+     - -0.0
+     - -103.1
+     - -106.1
+     - -3.0
+     - -2.3
+
+.. list-table:: Old and new update arithmetic, mean of updates 31 to 40 (dBFS)
+   :header-rows: 1
+
+   * - Case
+     - Image, old
+     - Image, new
+     - Difference
+     - Second seed
+     - Offset, old
+     - Offset, new
+     - Difference
+     - Second seed
+   * - noise
+     - -59.5
+     - -59.5
+     - +0.0
+     - +0.0
+     - -72.5
+     - -72.5
+     - +0.0
+     - +0.1
+   * - t0.02
+     - -71.0
+     - -71.4
+     - -0.4
+     - +0.1
+     - -102.6
+     - -102.5
+     - +0.1
+     - -0.8
+   * - t0.05
+     - -63.5
+     - -63.1
+     - +0.4
+     - +0.0
+     - -103.9
+     - -107.9
+     - -4.0
+     - -0.8
+   * - t0.10
+     - -62.9
+     - -62.9
+     - +0.0
+     - +0.0
+     - -100.3
+     - -101.3
+     - -1.0
+     - -4.8
+   * - t0.13
+     - -73.5
+     - -73.6
+     - -0.1
+     - -0.2
+     - -103.1
+     - -102.5
+     - +0.6
+     - -0.9
+   * - t0.25+
+     - -59.3
+     - -59.3
+     - -0.0
+     - -0.0
+     - -99.3
+     - -99.9
+     - -0.6
+     - +3.9
+   * - t0.25-
+     - -56.9
+     - -56.9
+     - -0.0
+     - -0.0
+     - -99.5
+     - -100.1
+     - -0.6
+     - +1.3
+   * - t3fs/32
+     - -70.2
+     - -70.1
+     - +0.1
+     - +0.2
+     - -106.9
+     - -104.5
+     - +2.4
+     - +1.8
+   * - t5fs/32
+     - -72.4
+     - -72.4
+     - -0.0
+     - +0.0
+     - -103.0
+     - -105.3
+     - -2.3
+     - -4.0
+   * - t0.31
+     - -59.5
+     - -59.5
+     - -0.0
+     - -0.0
+     - -101.2
+     - -99.3
+     - +1.9
+     - -1.9
+   * - t0.40
+     - -55.6
+     - -55.6
+     - -0.0
+     - -0.0
+     - -101.6
+     - -102.6
+     - -0.9
+     - -2.2
+
+No image figure of the new arithmetic is more than 0.4 dB worse than the old
+one, after update 40 or over updates 31 to 40, and both figures of the noise
+case are unchanged. The offset figures of the tones, all between -98 and
+-110 dBFS, get up to 3.7 dB worse after update 40 (t3fs/32) and up to 2.4 dB
+worse over updates 31 to 40, and up to 4.0 dB better in other cases. Five
+tones are more than 1 dB worse after update 40, which misses the acceptance
+rule of the comparison (no figure more than 1 dB worse). We keep the
+arithmetic for these figures for three reasons:
+
+* The second dither seed moves the same figures by -5.1 to +4.9 dB with the
+  old arithmetic. At about -100 dBFS the residual offset is about one
+  coefficient LSB (1/64 LSB), and each update's rounding decides it.
+* The offset loop loses no resolution worth mentioning. The floor of
+  ``M >> f`` moves n[l] by at most ``16 / 2^(lead(C) - 1 - f)`` offset LSB,
+  a quarter of an offset LSB during pull-in and about 1/1000 of one or less
+  once the offsets have converged.
+* With every width of the study's word-serial form raised (24-bit
+  mantissas, 22-bit operands, ten guard bits and 29-bit words) the offset
+  figures moved by similar amounts, so no wider word brings them back.
+
+The offset target of -85 dBFS is met by every tone with 13 dB or more to
+spare in both arithmetics.
+
+The widths are attributes of the study's word-serial form (its WordStats
+class), and the trials below are study runs with them changed. The first
+run of this comparison had a 20-bit prefix chain in the skew loop. It lost
+3.4 dB of image at 0.05 fs and 1.3 dB at 0.02 fs after update 40, and 2.6
+and 3.6 dB over updates 31 to 40. Raising the mantissas to 20 bits (with
+25-bit words) recovered both, 18-bit multiplier operands recovered neither,
+and eight guard bits only 0.02 fs. The mantissas were not the cause, because
+the wider words had also widened the prefix chain, which saturates at these
+frequencies (*Skew loop*). The two-word chain with 15-bit mantissas recovers
+the image to the figures above, and it is the only change against the first
+form of the word-serial arithmetic. Rounding dp and dr to nearest instead of
+down removes a small ramp that the floors put into the skew errors while
+``d >= 1``. It left every image figure unchanged, so the arithmetic keeps
+the floor.
+
 Targets
 ~~~~~~~
 
@@ -1918,7 +2369,10 @@ Targets
      - -59.5
      - missed by 12.5 dB; the estimation bound of the statistics is -61.8 dBFS
 
-The figures are means over updates 31 to 40 of the study. The cases 0.25 fs
+The figures are means over updates 31 to 40 of the study, with the
+full-width update arithmetic. The word-serial arithmetic makes no image
+figure more than 0.4 dB worse and leaves every offset figure of the tones
+below -98 dBFS (*Update arithmetic*). The cases 0.25 fs
 ± 0.6 % and 0.31 fs lie within ±0.5 % fs of 4 fs/16 and 5 fs/16 and are
 outside the specified conditions, but we ran and report them with the others.
 The image targets are out of reach of the specified statistics at W = 12

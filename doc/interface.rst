@@ -317,7 +317,7 @@ the new values from cycle a+2 and ACTIVE_SKEW from cycle a+5.
 
 The loop's own commits in TRACK follow the same timing, with the commit
 counted from the cycle in which the loop's commit request takes effect (see
-the calibration algorithm). For a loop commit the window also covers cycle a
+*Loop update timing*). For a loop commit the window also covers cycle a
 itself, because no transfer of the host marks that cycle: a write to a
 SHADOW register, CMD or MODE_REQ whose access phase is in cycle a is held as
 well. Otherwise a SOFT_RESET completing in cycle a would reload the shadow
@@ -728,6 +728,53 @@ The values therefore agree with one another once the accumulation has
 ended (WINDOW_COUNT equal to 2^LOG_WINDOWS) and 48 cycles have passed. A
 read that is made while
 windows are still arriving may combine sums of different windows.
+
+Loop update timing
+~~~~~~~~~~~~~~~~~~
+
+In TRACK, an accumulation whose last window is at word n_last starts a loop
+update in cycle ``u0 = n_last + 48``. The update's commit takes effect in
+cycle ``a = n_last + 8192``, or, if ``STATUS.SNAP_LOCK`` reads 1 in that
+cycle, in the first later cycle in which it reads 0. While the commit waits,
+the REASON field of every HEALTH register reads 9. ``STATUS.UPDATE_BUSY``
+reads 1 from cycle u0 up to and including cycle a+4. UPDATE_COUNT, GEAR, the
+HEALTH fields and the IRQ_STATUS bits of the update change at the end of
+cycle a, and the next accumulation starts in cycle a.
+
+The update reads each configuration field in one cycle of its program and
+keeps what it needs of it. A field is read as the register holds it during
+that cycle: a write that completes in cycle c-1 or earlier is seen, and one
+that completes in cycle c is not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Fields read
+   * - u0 + 256
+     - UPDATE_CFG.LOOP_ENABLE, CLIP_SHIFT, POWER_FLOOR and the four fields
+       of FREEZE_CFG (every field of the update tests)
+   * - u0 + 1024
+     - OFFSET_STEP and OFFSET_STEP_MAX
+   * - u0 + 2560
+     - GAIN_STEP and GAIN_STEP_MAX
+   * - u0 + 4096
+     - SKEW_STEP and SKEW_STEP_MAX
+   * - u0 + 7936
+     - CONV_CFG and DIV_CFG
+
+As an example, for a last window at n_last = 100,000 the update starts in
+cycle 100,048 and reads GAIN_STEP in cycle 102,608. A GAIN_STEP write that
+completes in cycle 102,607 sets the gain loop's step of this update, and one
+that completes in cycle 102,608 takes effect from the next update.
+
+LOG_WINDOWS and QUAL_LEVEL are taken when an accumulation starts. A loop's
+gear advance at the commit uses its step fields as read in its cycle. The
+SHADOW registers are written by the update between cycles u0 + 1024 and
+u0 + 7935, each loop's sixteen values from the cycle its step fields are
+read up to the next cycle of the table, and are fixed from cycle u0 + 7936
+until the commit.
 
 Commands
 --------

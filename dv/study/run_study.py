@@ -304,7 +304,7 @@ def estimation_bound(case, updates):
 
 
 def run_case(job):
-    case_name, kind, configs, do_fft = job
+    case_name, kind, configs, do_fft, bound = job
     case = build_case_by_name(case_name)
     started = time.time()
     base = tl.Config(log_windows=case.log_windows or 12)
@@ -324,7 +324,7 @@ def run_case(job):
         if do_fft and case.freq_fs is not None and label.endswith("*"):
             entry["fft"] = fft_check(case, cal, updates[-1].mismatch)
         results[label] = entry
-    if kind == "main" or case_name in BOUND_CORNERS:
+    if bound and (kind == "main" or case_name in BOUND_CORNERS):
         results["bound"] = estimation_bound(case, updates)
     return case_name, kind, results, dict(build_s=built, total_s=time.time() - started)
 
@@ -342,33 +342,42 @@ def build_case_by_name(name):
     return _CASES[name]
 
 
-def jobs(chosen: tl.Config):
+def jobs(chosen: tl.Config, arith: str = "old"):
     build_case_by_name("noise")
     out = []
     main = ["noise"] + [label for label, _ in MAIN_TONES]
+    word = replace(chosen, arith="word")
+    if arith == "both":
+        # A second dither seed on the old arithmetic shows how far a figure
+        # moves with the noise of the loop alone
+        configs = [("old", chosen), ("new", word), ("seed", replace(chosen, dither_seed=0x1234))]
+        return [(name, "main", configs, False, False) for name in main]
+
+    # The candidates keep the wide arithmetic, the chosen algorithm takes the one asked for
+    final = word if arith == "new" else chosen
     for name in main:
         configs = [(label, replace(chosen, **kw)) for label, kw in CANDIDATES.items()]
         if name != "noise":
             configs += [(label, replace(chosen, **kw)) for label, kw in REFERENCES.items()]
         configs += [(f"gear {label}", replace(chosen, steps=value))
                     for label, value in GEARS.items()]
-        configs.append(("chosen*", chosen))
-        out.append((name, "main", configs, True))
+        configs.append(("chosen*", final))
+        out.append((name, "main", configs, True, True))
     for case in corner_cases():
-        configs = [("chosen*", chosen)]
+        configs = [("chosen*", final)]
         if case.name == "5fs/32":
-            configs.append(("no spread test", replace(chosen, spread_test=False)))
+            configs.append(("no spread test", replace(final, spread_test=False)))
             configs.append(("LS cancel, no spread test",
                             replace(chosen, spread_test=False, joint="ls_cancel")))
         if case.name == "-0.6 dBFS":
-            configs.append(("discard at level", replace(chosen, saturate_tap=False)))
+            configs.append(("discard at level", replace(final, saturate_tap=False)))
         if case.name.startswith("fs/16+101kHz"):
-            configs.append(("no concentration test", replace(chosen, conc_detector=False)))
+            configs.append(("no concentration test", replace(final, conc_detector=False)))
         if case.name == "skew step":
-            configs.append(("offset step mean >> 4", replace(chosen, offset_zero_sum=False)))
+            configs.append(("offset step mean >> 4", replace(final, offset_zero_sum=False)))
         if case.name in ("TDD+AGC", "clip+DC"):
-            configs.append(("global gear", replace(chosen, gear_per_loop=False)))
-        out.append((case.name, "corner", configs, True))
+            configs.append(("global gear", replace(final, gear_per_loop=False)))
+        out.append((case.name, "corner", configs, True, True))
     return out
 
 
@@ -494,11 +503,41 @@ def write_rst(results, path):
         handle.write("\n".join(out) + "\n")
 
 
+def write_comparison(results, path):
+    """Old against new arithmetic after the last update and over the last ten,
+    with the old arithmetic on a second dither seed as the yardstick."""
+    out = []
+    worst = -np.inf
+    updates = len(next(iter(results.values()))[1]["old"]["rows"])
+    for title, pick in ((f"after update {updates}", lambda entry, key: entry["rows"][-1][key]),
+                        (f"mean of updates {updates - 9} to {updates}",
+                         lambda entry, key: late(entry, key)[0])):
+        rows = []
+        for name, (_, entries, _) in results.items():
+            cells = [name]
+            for key in ("image_dbfs", "offset_dbfs"):
+                old = pick(entries["old"], key)
+                new = pick(entries["new"], key)
+                seed = pick(entries["seed"], key)
+                cells += [fmt(old), fmt(new), f"{new - old:+.1f}", f"{seed - old:+.1f}"]
+                worst = max(worst, new - old)
+            rows.append(cells)
+        out += list_table(f"Old and new update arithmetic, {title} (dBFS)",
+                          ["Case", "Image, old", "Image, new", "Difference", "Second seed",
+                           "Offset, old", "Offset, new", "Difference", "Second seed"], rows)
+    with open(path, "w") as handle:
+        handle.write("\n".join(out) + "\n")
+    return out, worst
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="build/study")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cases", nargs="*", help="only these case names")
+    parser.add_argument("--arith", choices=("old", "new", "both"), default="old",
+                        help="update arithmetic of the chosen algorithm: the full-width form, "
+                        "the word-serial form, or both side by side on the main cases")
     parser.add_argument("--tables", action="store_true",
                         help="only rewrite the tables from an earlier results.json")
     args = parser.parse_args()
@@ -508,10 +547,13 @@ def main():
             stored = json.load(handle)
         results = {name: (v["kind"], v["entries"], v["timing"]) for name, v in stored.items()}
         write_report(results, os.path.join(args.out, "report.txt"))
-        write_rst(results, os.path.join(args.out, "results.rst"))
+        if args.arith == "both":
+            print("\n".join(write_comparison(results, os.path.join(args.out, "comparison.rst"))[0]))
+        else:
+            write_rst(results, os.path.join(args.out, "results.rst"))
         return
 
-    work = jobs(chosen_config())
+    work = jobs(chosen_config(), args.arith)
     if args.cases:
         work = [job for job in work if job[0] in args.cases]
         if not work:
@@ -529,7 +571,12 @@ def main():
                   handle, indent=1, default=float)
     for line in write_report(results, os.path.join(args.out, "report.txt")):
         print(line)
-    write_rst(results, os.path.join(args.out, "results.rst"))
+    if args.arith == "both":
+        table, worst = write_comparison(results, os.path.join(args.out, "comparison.rst"))
+        print("\n".join(table))
+        print(f"largest loss of the new arithmetic: {worst:+.1f} dB")
+    else:
+        write_rst(results, os.path.join(args.out, "results.rst"))
     print(f"study finished in {time.time() - started:.0f} s")
 
 

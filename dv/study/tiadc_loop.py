@@ -102,6 +102,8 @@ class Config:
     spread_test: bool = True
     gear_per_loop: bool = True
     dither: bool = True              # False: steps rounded towards minus infinity
+    dither_seed: int = DITHER_SEED
+    arith: str = "wide"              # wide: full-width sums; word: 15-bit mantissas, 20-bit words
 
 
 # Stimulus
@@ -312,6 +314,100 @@ def span_statistics(data: UpdateData, offset, gain, skew, level: int, saturate: 
     return P, R, used, M, int(sel.size), int(a.sum()), int((a * a).sum()), blocks
 
 
+# Word-serial arithmetic: every statistic read through its class shift as a
+# mantissa, errors and steps in words. The widths are class attributes so
+# that the study can try others.
+
+
+def mag(value: int) -> int:
+    return value if value >= 0 else -value - 1
+
+
+def word_lead(value: int) -> int:
+    return max(int(value).bit_length() - 1, 0)
+
+
+class WordStats:
+    word = 20          # datapath word
+    chain = 40         # skew prefix sums, two words
+    mantissa = 15      # signed mantissa of a statistic
+    operand = 13       # magnitude bits of the skew operands a, b, dp, dr
+    guard = 4          # guard bits of the skew prefix sums
+
+    def __init__(self, P, R, M):
+        self.e = self.class_shift(list(P) + [mag(r) for r in R])
+        self.f = self.class_shift([mag(m) for m in M])
+        self.p = [v >> self.e for v in P]
+        self.r = [v >> self.e for v in R]
+        self.m = [v >> self.f for v in M]
+        self.SP, self.SR, self.SM = sum(self.p), sum(self.r), sum(self.m)
+        self.dp = [16 * v - self.SP for v in self.p]
+        self.dr = [16 * v - self.SR for v in self.r]
+        self.dm = [16 * v - self.SM for v in self.m]
+
+    def class_shift(self, magnitudes) -> int:
+        ored = 0
+        for value in magnitudes:
+            ored |= value
+        return max(0, ored.bit_length() - (self.mantissa - 1))
+
+    def sat(self, value: int, width: int = 0) -> int:
+        limit = 1 << ((width or self.word) - 1)
+        return min(max(value, -limit), limit - 1)
+
+    def shift(self, value: int, shift: int, width: int = 0) -> int:
+        """sh(x, k): right shift for k >= 0, left shift saturating to the word for k < 0."""
+        return value >> shift if shift >= 0 else self.sat(value << -shift, width)
+
+    def low_power(self, W, power_floor):
+        k = self.e - W - 4
+        scaled = power_floor >> k if k >= 0 else power_floor << -k
+        return self.SP < min(scaled, (1 << (self.word - 1)) - 1)
+
+    def offset_errors(self, C):
+        return [self.shift(d, word_lead(C) - 1 - self.f) for d in self.dm]
+
+    def offset_test(self, C, offsets):
+        kc = word_lead(C)
+        cm = C >> (kc - 7) if kc >= 7 else C << (7 - kc)
+        mo = sum(offsets) >> 4
+        return any(abs(((cm * (o - mo)) >> 7) + n) > 20 * cm
+                   for o, n in zip(offsets, self.offset_errors(C)))
+
+    def concentration_test(self, bsum, bsq, W, conc_shift):
+        h = max(0, (bsq >> 10).bit_length() - 18)
+        h += h & 1
+        bq = bsq >> (10 + h)
+        bs = (bsum >> 10) >> (h // 2)
+        x = self.p[0] + self.p[1] - 2 * self.r[0]
+        return bq - bs * bs > self.shift(x, W + conc_shift + h + 2 - self.e)
+
+    def spread(self, spread_shift):
+        limit = self.SP >> spread_shift
+        return max(abs(v) for v in self.dp + self.dr) > limit
+
+    def gain_errors(self):
+        return [self.shift(-d, word_lead(self.SP) - 15) for d in self.dp]
+
+    def skew_errors(self):
+        k = max(0, self.SP.bit_length() - self.operand)
+        a = self.SP >> k
+        b = min(max(self.SR >> k, -(1 << self.operand)), (1 << self.operand) - 1)
+        ored = 0
+        for u, v in zip(self.dp, self.dr):
+            ored |= mag(u) | mag(v)
+        d = max(0, ored.bit_length() - self.operand)
+        dp = [v >> d for v in self.dp]
+        dr = [v >> d for v in self.dr]
+        sq = word_lead(a * (max(0, a - b) >> 1)) + k - d - 15
+        p = [0] * LANES
+        for lane in range(LANES - 1):
+            q = 2 * (a * dr[lane]) - b * dp[lane] - b * dp[lane + 1]
+            p[lane + 1] = self.sat(p[lane] + self.shift(q, sq - self.guard, self.chain), self.chain)
+        pm = sum(v >> self.guard for v in p)
+        return [self.sat(self.sat(pm - v, self.chain) >> self.guard) for v in p]
+
+
 class Calibrator:
     def __init__(self, cfg: Config):
         self.cfg = cfg
@@ -320,7 +416,7 @@ class Calibrator:
         self.skew = [0] * LANES
         self.loops = [LoopState(), LoopState(), LoopState()]
         self.update_count = 0
-        self.dither = DITHER_SEED
+        self.dither = cfg.dither_seed
         self.log = []
 
     def shift(self, loop: int) -> int:
@@ -342,21 +438,31 @@ class Calibrator:
             if not cfg.loop_enable[loop]:
                 reasons[loop] = DISABLED
         clipping = data.clip_windows > (1 << W) >> cfg.clip_shift
-        low_power = (SP >> (W + 4)) < cfg.power_floor if n_used else True
-        # Implied lane offset o + 2 (16 M - SM) / C against the limit, without a divide
-        offset_tone = any(abs(C * o + 2 * (16 * m - SM)) > C * OFFSET_TEST_LIMIT
-                          for o, m in zip(self.offset, M)) if C else False
-        if cfg.conc_detector and C:
-            if blocks == BLOCKS_MAX:
-                variance = (bsq >> 10) - (bsum >> 10) ** 2
-                pair = (P[0] + P[1] - 2 * R[0]) >> W
-                offset_tone |= 4 * variance > (pair >> cfg.conc_shift)
-        spread_limit = SP >> cfg.spread_shift
-        spread = max(abs(16 * p - SP) for p in P) > spread_limit or \
-            max(abs(16 * r - SR) for r in R) > spread_limit
+        word = WordStats(P, R, M) if cfg.arith == "word" else None
+        if word:
+            low_power = word.low_power(W, cfg.power_floor) if n_used else True
+            offset_tone = word.offset_test(C, self.offset) if C else False
+            if cfg.conc_detector and C and blocks == BLOCKS_MAX:
+                offset_tone |= word.concentration_test(bsum, bsq, W, cfg.conc_shift)
+            spread = word.spread(cfg.spread_shift)
+            nyquist = word.shift(word.SP + word.SR, -cfg.nyquist_shift) < word.SP
+            near_dc = word.shift(word.SP - word.SR, -cfg.dc_shift) < word.SP
+        else:
+            low_power = (SP >> (W + 4)) < cfg.power_floor if n_used else True
+            # Implied lane offset o + 2 (16 M - SM) / C against the limit, without a divide
+            offset_tone = any(abs(C * o + 2 * (16 * m - SM)) > C * OFFSET_TEST_LIMIT
+                              for o, m in zip(self.offset, M)) if C else False
+            if cfg.conc_detector and C:
+                if blocks == BLOCKS_MAX:
+                    variance = (bsq >> 10) - (bsum >> 10) ** 2
+                    pair = (P[0] + P[1] - 2 * R[0]) >> W
+                    offset_tone |= 4 * variance > (pair >> cfg.conc_shift)
+            spread_limit = SP >> cfg.spread_shift
+            spread = max(abs(16 * p - SP) for p in P) > spread_limit or \
+                max(abs(16 * r - SR) for r in R) > spread_limit
+            nyquist = (SP + SR) << cfg.nyquist_shift < SP
+            near_dc = (SP - SR) << cfg.dc_shift < SP
         spread &= cfg.spread_test
-        nyquist = (SP + SR) << cfg.nyquist_shift < SP
-        near_dc = (SP - SR) << cfg.dc_shift < SP
 
         def first_reason(loop, tests):
             if reasons[loop] != LEARNED:
@@ -372,16 +478,21 @@ class Calibrator:
                          (NYQUIST, nyquist), (NEAR_DC, near_dc)])
 
         errors = [None, None, None]
-        if reasons[0] == LEARNED:
-            errors[0] = [asr(16 * m - SM, lead(C) - 1) for m in M]
-        if cfg.joint and (reasons[1] == LEARNED or reasons[2] == LEARNED):
-            gain_ref, skew_ref = least_squares_errors(P, R, cfg.joint == "ls_cancel")
-            errors[1], errors[2] = gain_ref, skew_ref
+        if word:
+            if cfg.joint or cfg.gain_stat != "plain" or cfg.skew_stat != "gaincomp":
+                raise ValueError("the word arithmetic has the plain gain and gaincomp skew forms")
+            errors = [word.offset_errors(C), word.gain_errors(), word.skew_errors()]
         else:
-            if reasons[1] == LEARNED:
-                errors[1] = self.gain_error(P, R, SP, SR)
-            if reasons[2] == LEARNED:
-                errors[2] = self.skew_error(P, R, SP, SR)
+            if reasons[0] == LEARNED:
+                errors[0] = [asr(16 * m - SM, lead(C) - 1) for m in M]
+            if cfg.joint and (reasons[1] == LEARNED or reasons[2] == LEARNED):
+                gain_ref, skew_ref = least_squares_errors(P, R, cfg.joint == "ls_cancel")
+                errors[1], errors[2] = gain_ref, skew_ref
+            else:
+                if reasons[1] == LEARNED:
+                    errors[1] = self.gain_error(P, R, SP, SR)
+                if reasons[2] == LEARNED:
+                    errors[2] = self.skew_error(P, R, SP, SR)
 
         vectors = [self.offset, self.gain, self.skew]
         steps_taken = [0, 0, 0]
