@@ -459,11 +459,18 @@ with an even shift h, so that the square of bs takes exactly 2h:
    bq = BQ >> (10 + h)                   below 2^18
    bs = (BS >>> 10) >>> (h / 2)          14 bits signed
    V  = bq - bs * bs                     exact, W20
-   X  = p[0] + p[1] - 2 * r[0]
-   fires when V > sh(X, W + CONC_SHIFT + h + 2 - e)
+   ex = max(0, e - 3)
+   X  = (P[0] >> ex) + (P[1] >> ex) - 2 * (R[0] >>> ex)
+   fires when V > sh(X, W + CONC_SHIFT + h + 2 - ex)
 
 V is the variance of the 64-word block averages of ``s0 - s1`` times 2^-h,
-and ``X 2^e / 2^W`` the mean square of ``v[0] - v[1]`` over the windows. The
+and ``X 2^ex / 2^W`` the mean square of ``v[0] - v[1]`` over the windows.
+X is read with three bits more than the class mantissas, because lanes 0
+and 1 can differ by less than one mantissa LSB. At the fs/32 tone, for
+example, e = 22 and the true difference is 0.95 mantissa LSB, so
+``p[0] + p[1] - 2 r[0]`` reads 0 while V reads 2 and the test fires on a
+tone that is far from k·fs/16. Every P term of X is below 2^17 in W20, so X
+is below 2^19 and fits the word. The
 test is the full-width ``4 (BQ/2^10 - (BS/2^10)^2) > ((P[0] + P[1] - 2 R[0])
 >> W) >> CONC_SHIFT`` with both sides brought to the scale of V. A tone within
 about 0.0008 fs of k·fs/16 (k = 1..8) puts most of its lane-difference power

@@ -55,15 +55,15 @@ module tic_loop
   logic [LoopAccWidth-1:0] result;
   logic flag;
   logic compare;
-  logic [4:0] bits;
-  logic [4:0] lead;
+  logic [LoopBitsWidth-1:0] bits;
+  logic [LoopBitsWidth-1:0] lead;
   logic [LoopWordWidth-1:0] tmp;
   logic [LoopWordWidth-1:0] reg_a;
   logic [LoopWordWidth-1:0] reg_b;
   logic [LoopWordWidth-1:0] reg_c;
   logic [LoopWordWidth-1:0] reg_d;
-  logic [LoopWordWidth-1:0] reg_e;
-  logic [LoopWordWidth-1:0] reg_f;
+  logic [LoopChainWidth-1:0] reg_e;
+  logic [LoopChainWidth-1:0] reg_f;
   logic [LoopWordWidth-1:0] power_total;
   logic [LoopWordWidth-1:0] pair_total;
   logic [LoopWordWidth-1:0] lane_total;
@@ -110,11 +110,13 @@ module tic_loop
   logic [ClassBitsWidth-1:0] class_m_bits;
   logic [ClassShiftWidth-1:0] class_p;
   logic [ClassShiftWidth-1:0] class_m;
+  logic [ClassShiftWidth-1:0] class_conc;
   logic [LaneSumWidth-1:0] lane_sum_picked;
   logic [ClassInputWidth-1:0] mant_input;
   logic [ClassShiftWidth-1:0] mant_shift;
   logic [ClassInputWidth-1:0] mant_shifted;
   logic signed [MantWidth-1:0] mant;
+  logic signed [MantWidth+ConcExtraBits-1:0] mant_conc;
   logic [ClassInputWidth-1:0] class_input;
   logic [ClassBitsWidth-1:0] class_bits;
 
@@ -296,6 +298,8 @@ module tic_loop
       ClassShiftWidth'(class_p_bits - ClassBitsWidth'(ClassKeepBits)) : '0;
   assign class_m = class_m_bits > ClassBitsWidth'(ClassKeepBits) ?
       ClassShiftWidth'(class_m_bits - ClassBitsWidth'(ClassKeepBits)) : '0;
+  assign class_conc = class_p > ClassShiftWidth'(ConcExtraBits) ?
+      class_p - ClassShiftWidth'(ConcExtraBits) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -310,15 +314,24 @@ module tic_loop
 
   always_comb begin
     case (instr.src)
-      SrcMantP, SrcMantP16: mant_input = ClassInputWidth'(stat.ram_rdata.power);
-      SrcMantR, SrcMantR16: mant_input = ClassInputWidth'(signed'(stat.ram_rdata.pair));
+      SrcMantP, SrcMantP16, SrcConcP: mant_input = ClassInputWidth'(stat.ram_rdata.power);
+      SrcMantR, SrcMantR16, SrcConcR: mant_input = ClassInputWidth'(signed'(stat.ram_rdata.pair));
       default: mant_input = ClassInputWidth'(signed'(lane_sum_picked));
     endcase
   end
 
-  assign mant_shift = instr.src == SrcMantM || instr.src == SrcMantM16 ? class_m : class_p;
+  // The concentration test reads lanes 0 and 1 with three bits more
+  always_comb begin
+    case (instr.src)
+      SrcMantM, SrcMantM16: mant_shift = class_m;
+      SrcConcP, SrcConcR: mant_shift = class_conc;
+      default: mant_shift = class_p;
+    endcase
+  end
+
   assign mant_shifted = signed'(mant_input) >>> mant_shift;
   assign mant = mant_shifted[MantWidth-1:0];
+  assign mant_conc = mant_shifted[MantWidth+ConcExtraBits-1:0];
 
   // Operand
   always_comb begin
@@ -338,6 +351,7 @@ module tic_loop
       SrcLaneSum: operand = LoopAccWidth'(signed'(lane_total));
       SrcMantP, SrcMantR, SrcMantM: operand = LoopAccWidth'(mant);
       SrcMantP16, SrcMantR16, SrcMantM16: operand = LoopAccWidth'(mant) <<< MantScaleShift;
+      SrcConcP, SrcConcR: operand = LoopAccWidth'(mant_conc);
       SrcProduct: operand = LoopAccWidth'(signed'(stat.mul_product));
       SrcCoef: operand = LoopAccWidth'(signed'(coef));
       SrcCount: operand = LoopAccWidth'(word_count);
@@ -349,6 +363,7 @@ module tic_loop
       SrcLead: operand = LoopAccWidth'(lead);
       SrcClassP: operand = LoopAccWidth'(class_p);
       SrcClassM: operand = LoopAccWidth'(class_m);
+      SrcClassConc: operand = LoopAccWidth'(class_conc);
       SrcLogWindows: operand = LoopAccWidth'(log_windows);
       SrcFloor: operand = LoopAccWidth'(power_floor);
       SrcConcShift: operand = LoopAccWidth'(conc_shift);

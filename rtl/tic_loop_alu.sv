@@ -4,9 +4,9 @@
 // operand comes from the source multiplexer of tic_loop, and the result
 // goes back to the accumulator and, when the instruction names one, to a
 // word register. A shift moves the accumulator by the operand in one cycle:
-// right arithmetically, or left with saturation to 20 bits. A right shift
-// also leaves the sixteen bits shifted out, whose carry with the dither is
-// the rounding of a loop step.
+// right arithmetically, or left with saturation to 20 bits (40 bits for the
+// skew loop's prefix sums). A right shift also leaves the sixteen bits
+// shifted out, whose carry with the dither is the rounding of a loop step.
 
 module tic_loop_alu
   import tic_pkg::*;
@@ -28,16 +28,16 @@ module tic_loop_alu
     output logic [LoopAccWidth-1:0] acc,
     output logic [LoopAccWidth-1:0] result,
     output logic flag,
-    output logic [4:0] bits,
-    output logic [4:0] lead,
+    output logic [LoopBitsWidth-1:0] bits,
+    output logic [LoopBitsWidth-1:0] lead,
 
     output logic [LoopWordWidth-1:0] tmp,
     output logic [LoopWordWidth-1:0] reg_a,
     output logic [LoopWordWidth-1:0] reg_b,
     output logic [LoopWordWidth-1:0] reg_c,
     output logic [LoopWordWidth-1:0] reg_d,
-    output logic [LoopWordWidth-1:0] reg_e,
-    output logic [LoopWordWidth-1:0] reg_f,
+    output logic [LoopChainWidth-1:0] reg_e,
+    output logic [LoopChainWidth-1:0] reg_f,
     output logic [LoopWordWidth-1:0] power_total,
     output logic [LoopWordWidth-1:0] pair_total,
     output logic [LoopWordWidth-1:0] lane_total,
@@ -51,6 +51,8 @@ module tic_loop_alu
   localparam int unsigned LeftWidth = 2 * LoopWordWidth;
   localparam int signed WordMax = 2 ** (LoopWordWidth - 1) - 1;
   localparam int signed WordMin = -(2 ** (LoopWordWidth - 1));
+  localparam logic [LoopChainWidth-1:0] ChainMax = {1'b0, {(LoopChainWidth - 1) {1'b1}}};
+  localparam logic [LoopChainWidth-1:0] ChainMin = {1'b1, {(LoopChainWidth - 1) {1'b0}}};
 
   logic negate;
   logic invert;
@@ -69,11 +71,22 @@ module tic_loop_alu
   logic [LeftWidth-1:0] left;
   logic dither_carry;
   logic round_carry;
+  logic [6:0] left_amount;
+  logic [LoopAccWidth-1:0] chain_left;
+  logic chain_over;
+  logic [LoopAccWidth-1:0] shifted_wide;
 
   function automatic logic [LoopWordWidth-1:0] sat_word(input logic [LoopAccWidth-1:0] value);
     if (value[LoopAccWidth-1:LoopWordWidth-1] == '0 || value[LoopAccWidth-1:LoopWordWidth-1] == '1)
       return value[LoopWordWidth-1:0];
     return value[LoopAccWidth-1] ? LoopWordWidth'(WordMin) : LoopWordWidth'(WordMax);
+  endfunction
+
+  function automatic logic [LoopChainWidth-1:0] sat_chain(input logic [LoopAccWidth-1:0] value);
+    if (value[LoopAccWidth-1:LoopChainWidth-1] == '0 ||
+        value[LoopAccWidth-1:LoopChainWidth-1] == '1)
+      return value[LoopChainWidth-1:0];
+    return value[LoopAccWidth-1] ? ChainMin : ChainMax;
   endfunction
 
   // Adder: a + (b ^ invert) + carry_in. NegIfNegative only ever comes with
@@ -158,6 +171,22 @@ module tic_loop_alu
     end
   end
 
+  // Left shift of a prefix sum term. The result saturates exactly when the
+  // magnitude's bits plus the amount pass 39, so no double-width shifter is
+  // needed. The program shifts only q, which keeps acc below 2^29.
+  assign left_amount = -amount;
+  assign chain_left = acc << left_amount[5:0];
+  assign chain_over = acc != '0 && (left_amount >= 7'(LoopChainWidth) ||
+      7'(bits) + left_amount >= 7'(LoopChainWidth));
+
+  always_comb begin
+    shifted_wide = funnel[FunnelWidth-1:FracWidth];
+    if (amount < 0) begin
+      if (chain_over) shifted_wide = LoopAccWidth'(signed'(acc[LoopAccWidth-1] ? ChainMin : ChainMax));
+      else shifted_wide = chain_left;
+    end
+  end
+
   // Carry of the sixteen bits shifted out plus the dither
   tic_carry_chain #(
       .Width(FracWidth)
@@ -173,6 +202,8 @@ module tic_loop_alu
       AluLoad, AluAdd, AluSub: result = sum[LoopAccWidth-1:0];
       AluShift: result = shifted;
       AluSat: result = LoopAccWidth'(signed'(saturated));
+      AluShiftWide: result = shifted_wide;
+      AluSatWide: result = LoopAccWidth'(signed'(sat_chain(acc)));
       default: result = acc;
     endcase
   end
@@ -198,25 +229,44 @@ module tic_loop_alu
   always_comb begin
     bits = '0;
     for (int b = 0; b < LoopAccWidth - 1; b++) begin
-      if (magnitude[b]) bits = 5'(b + 1);
+      if (magnitude[b]) bits = LoopBitsWidth'(b + 1);
     end
     lead = bits == '0 ? '0 : bits - 1'b1;
   end
 
-  // Word registers, each behind its own clock gate
-  localparam int unsigned NumWords = 10;
+  // Word registers, each behind its own clock gate. RegE and RegF hold the
+  // skew loop's prefix sum and their mean, so they take two words.
+  localparam int unsigned NumWords = 8;
+  localparam int unsigned NumChains = 2;
 
+  loop_dst_e [NumWords-1:0] word_dst;
   logic [NumWords-1:0][LoopWordWidth-1:0] words;
   logic [NumWords-1:0] word_clk;
+  loop_dst_e [NumChains-1:0] chain_dst;
+  logic [NumChains-1:0][LoopChainWidth-1:0] chains;
+  logic [NumChains-1:0] chain_clk;
+
+  assign word_dst = {DstLaneSum, DstPairSum, DstPowerSum, DstRegD, DstRegC, DstRegB, DstRegA, DstTmp};
+  assign chain_dst = {DstRegF, DstRegE};
 
   for (genvar w = 0; w < NumWords; w++) begin : g_word
     tic_clock_gate u_gate (
         .clk(clk),
-        .enable(go && dst == loop_dst_e'(int'(DstTmp) + w)),
+        .enable(go && dst == word_dst[w]),
         .gated_clk(word_clk[w])
     );
 
     always_ff @(posedge word_clk[w]) words[w] <= result[LoopWordWidth-1:0];
+  end
+
+  for (genvar w = 0; w < NumChains; w++) begin : g_chain
+    tic_clock_gate u_gate (
+        .clk(clk),
+        .enable(go && dst == chain_dst[w]),
+        .gated_clk(chain_clk[w])
+    );
+
+    always_ff @(posedge chain_clk[w]) chains[w] <= result[LoopChainWidth-1:0];
   end
 
   assign tmp = words[0];
@@ -224,11 +274,11 @@ module tic_loop_alu
   assign reg_b = words[2];
   assign reg_c = words[3];
   assign reg_d = words[4];
-  assign reg_e = words[5];
-  assign reg_f = words[6];
-  assign power_total = words[7];
-  assign pair_total = words[8];
-  assign lane_total = words[9];
+  assign reg_e = chains[0];
+  assign reg_f = chains[1];
+  assign power_total = words[5];
+  assign pair_total = words[6];
+  assign lane_total = words[7];
 
   logic unused_carry;
   assign unused_carry = sum_carry;

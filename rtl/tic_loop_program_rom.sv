@@ -327,31 +327,32 @@ module tic_loop_program_rom
       end
       73: begin
         instr.alu = AluSub;
-        instr.src = SrcClassP;
+        instr.src = SrcClassConc;
         instr.dst = DstTmp;
       end
+      // X = (P[0] + P[1] - 2 R[0]) >>> max(0, e - 3)
       74: begin
         instr.ram = 1'b1;
       end
       75: begin
         instr.alu = AluLoad;
-        instr.src = SrcMantP;
+        instr.src = SrcConcP;
         instr.ram = 1'b1;
       end
       76: begin
         instr.alu = AluSub;
-        instr.src = SrcMantR;
+        instr.src = SrcConcR;
         instr.ram = 1'b1;
       end
       77: begin
         instr.alu = AluSub;
-        instr.src = SrcMantR;
+        instr.src = SrcConcR;
         instr.ram = 1'b1;
         instr.ram_next = 1'b1;
       end
       78: begin
         instr.alu = AluAdd;
-        instr.src = SrcMantP;
+        instr.src = SrcConcP;
       end
       79: begin
         instr.alu = AluShift;
@@ -498,7 +499,7 @@ module tic_loop_program_rom
         instr.alu = AluShift;
         instr.src = SrcRegD;
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(219);
+        instr.target = LoopPcWidth'(220);
       end
       111: begin
         instr.next = NextLane;
@@ -506,7 +507,7 @@ module tic_loop_program_rom
       end
       112: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(242);
+        instr.target = LoopPcWidth'(243);
       end
       113: begin
         instr.next = NextJump;
@@ -514,7 +515,7 @@ module tic_loop_program_rom
       end
       114: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(255);
+        instr.target = LoopPcWidth'(256);
       end
       // gain loop
       115: begin
@@ -557,7 +558,7 @@ module tic_loop_program_rom
         instr.alu = AluShift;
         instr.src = SrcRegD;
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(219);
+        instr.target = LoopPcWidth'(220);
       end
       124: begin
         instr.next = NextLane;
@@ -565,7 +566,7 @@ module tic_loop_program_rom
       end
       125: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(242);
+        instr.target = LoopPcWidth'(243);
       end
       126: begin
         instr.next = NextJump;
@@ -573,7 +574,7 @@ module tic_loop_program_rom
       end
       127: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(255);
+        instr.target = LoopPcWidth'(256);
       end
       // skew loop
       128: begin
@@ -587,7 +588,7 @@ module tic_loop_program_rom
       130: begin
         instr.cond = CondFrozen;
         instr.next = NextBranch;
-        instr.target = LoopPcWidth'(194);
+        instr.target = LoopPcWidth'(195);
       end
       // k = max(0, bits(SP) - 13), a = SP >> k, b = sat(SR >>> k, -2^13, 2^13 - 1)
       131: begin
@@ -788,7 +789,7 @@ module tic_loop_program_rom
       end
       178: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(259);
+        instr.target = LoopPcWidth'(260);
       end
       179: begin
         instr.alu = AluLoad;
@@ -809,7 +810,7 @@ module tic_loop_program_rom
       182: begin
         instr.act = ActLaneZero;
       end
-      // second pass: n = sat20(pm - p) >>> 4
+      // second pass: n = sat20(sat40(pm - p) >>> 4)
       183: begin
         instr.alu = AluLoad;
         instr.dst = DstRegE;
@@ -823,246 +824,249 @@ module tic_loop_program_rom
         instr.src = SrcRegE;
       end
       186: begin
-        instr.alu = AluSat;
+        instr.alu = AluSatWide;
       end
       187: begin
         instr.alu = AluShift;
         instr.src = SrcImm;
-        instr.next = NextCall;
-        instr.target = LoopPcWidth'(219);
         instr.imm = LoopImmWidth'(4);
       end
       188: begin
-        instr.cond = CondLastLane;
-        instr.next = NextBranch;
-        instr.target = LoopPcWidth'(191);
+        instr.alu = AluSat;
+        instr.next = NextCall;
+        instr.target = LoopPcWidth'(220);
       end
       189: begin
-        instr.next = NextCall;
-        instr.target = LoopPcWidth'(259);
+        instr.cond = CondLastLane;
+        instr.next = NextBranch;
+        instr.target = LoopPcWidth'(192);
       end
       190: begin
+        instr.next = NextCall;
+        instr.target = LoopPcWidth'(260);
+      end
+      191: begin
         instr.next = NextLane;
         instr.target = LoopPcWidth'(184);
       end
-      191: begin
+      192: begin
         instr.act = ActLaneZero;
       end
-      192: begin
-        instr.next = NextCall;
-        instr.target = LoopPcWidth'(242);
-      end
       193: begin
-        instr.next = NextJump;
-        instr.target = LoopPcWidth'(195);
+        instr.next = NextCall;
+        instr.target = LoopPcWidth'(243);
       end
       194: begin
+        instr.next = NextJump;
+        instr.target = LoopPcWidth'(196);
+      end
+      195: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(255);
+        instr.target = LoopPcWidth'(256);
       end
       // monitors
-      195: begin
+      196: begin
         instr.next = NextWait;
         instr.imm = LoopImmWidth'(SlotMonitor);
       end
-      196: begin
+      197: begin
         instr.act = ActSetLoop;
       end
-      197: begin
+      198: begin
         instr.cond = CondFrozen;
         instr.next = NextBranch;
-        instr.target = LoopPcWidth'(217);
+        instr.target = LoopPcWidth'(218);
       end
-      198: begin
+      199: begin
         instr.alu = AluLoad;
         instr.src = SrcLargest;
       end
-      199: begin
+      200: begin
         instr.alu = AluLess;
         instr.src = SrcConvThreshold;
       end
-      200: begin
+      201: begin
         instr.alu = AluLoad;
         instr.src = SrcConvRun;
         instr.cond = CondFlag;
       end
-      201: begin
+      202: begin
         instr.alu = AluLoad;
         instr.src = SrcImm;
         instr.cond = CondNotFlag;
         instr.imm = -LoopImmWidth'(1);
       end
-      202: begin
+      203: begin
         instr.alu = AluLess;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(255);
       end
-      203: begin
+      204: begin
         instr.alu = AluAdd;
         instr.src = SrcImm;
         instr.cond = CondFlag;
         instr.imm = LoopImmWidth'(1);
       end
-      204: begin
+      205: begin
         instr.dst = DstConvRun;
       end
-      205: begin
+      206: begin
         instr.alu = AluLess;
         instr.src = SrcConvCount;
       end
-      206: begin
+      207: begin
         instr.dst = DstConvNext;
       end
-      207: begin
+      208: begin
         instr.alu = AluLoad;
         instr.src = SrcLargest;
       end
-      208: begin
+      209: begin
         instr.alu = AluMore;
         instr.src = SrcDivThreshold;
       end
-      209: begin
+      210: begin
         instr.alu = AluSetFlag;
         instr.cond = CondClamped;
       end
-      210: begin
+      211: begin
         instr.alu = AluLoad;
         instr.src = SrcDivRun;
         instr.cond = CondFlag;
       end
-      211: begin
+      212: begin
         instr.alu = AluLoad;
         instr.src = SrcImm;
         instr.cond = CondNotFlag;
         instr.imm = -LoopImmWidth'(1);
       end
-      212: begin
+      213: begin
         instr.alu = AluLess;
         instr.src = SrcImm;
         instr.imm = LoopImmWidth'(255);
       end
-      213: begin
+      214: begin
         instr.alu = AluAdd;
         instr.src = SrcImm;
         instr.cond = CondFlag;
         instr.imm = LoopImmWidth'(1);
       end
-      214: begin
+      215: begin
         instr.dst = DstDivRun;
       end
-      215: begin
+      216: begin
         instr.alu = AluLess;
         instr.src = SrcDivCount;
       end
-      216: begin
+      217: begin
         instr.dst = DstDivNext;
       end
-      217: begin
-        instr.next = NextLoop;
-        instr.target = LoopPcWidth'(197);
-      end
       218: begin
+        instr.next = NextLoop;
+        instr.target = LoopPcWidth'(198);
+      end
+      219: begin
         instr.next = NextCommit;
       end
       // step: st = sat((n + d) >>> SHIFT, -L, L) - (c >>> LEAK_SHIFT), v = sat(c + st, lo, hi)
-      219: begin
+      220: begin
         instr.dither = 1'b1;
       end
-      220: begin
+      221: begin
         instr.alu = AluShift;
         instr.src = SrcLoopShift;
       end
-      221: begin
+      222: begin
         instr.alu = AluAdd;
         instr.cin = CinDither;
       end
-      222: begin
+      223: begin
         instr.alu = AluMore;
         instr.src = SrcLimit;
       end
-      223: begin
+      224: begin
         instr.alu = AluLoad;
         instr.src = SrcLimit;
         instr.cond = CondFlag;
       end
-      224: begin
+      225: begin
         instr.alu = AluLess;
         instr.src = SrcLimit;
         instr.neg = NegAlways;
       end
-      225: begin
+      226: begin
         instr.alu = AluLoad;
         instr.src = SrcLimit;
         instr.neg = NegAlways;
         instr.cond = CondFlag;
       end
-      226: begin
+      227: begin
         instr.dst = DstTmp;
         instr.coef = 1'b1;
       end
-      227: begin
+      228: begin
         instr.alu = AluLoad;
         instr.src = SrcCoef;
       end
-      228: begin
+      229: begin
         instr.alu = AluShift;
         instr.src = SrcLeakShift;
       end
-      229: begin
+      230: begin
         instr.alu = AluLoad;
         instr.cond = CondNoLeak;
       end
-      230: begin
+      231: begin
         instr.alu = AluLoad;
         instr.src = SrcAcc;
         instr.neg = NegAlways;
       end
-      231: begin
+      232: begin
         instr.alu = AluAdd;
         instr.src = SrcTmp;
         instr.dst = DstTmp;
       end
-      232: begin
+      233: begin
         instr.alu = AluLoad;
         instr.src = SrcAcc;
         instr.neg = NegIfNegative;
       end
-      233: begin
+      234: begin
         instr.alu = AluMore;
         instr.src = SrcLargest;
       end
-      234: begin
+      235: begin
         instr.cond = CondFlag;
         instr.dst = DstLargest;
         instr.coef = 1'b1;
       end
-      235: begin
+      236: begin
         instr.alu = AluLoad;
         instr.src = SrcCoef;
       end
-      236: begin
+      237: begin
         instr.alu = AluAdd;
         instr.src = SrcTmp;
       end
-      237: begin
+      238: begin
         instr.alu = AluLess;
         instr.src = SrcRangeLow;
       end
-      238: begin
+      239: begin
         instr.alu = AluLoad;
         instr.src = SrcRangeLow;
         instr.cond = CondFlag;
       end
-      239: begin
+      240: begin
         instr.alu = AluMore;
         instr.src = SrcRangeHigh;
       end
-      240: begin
+      241: begin
         instr.alu = AluLoad;
         instr.src = SrcRangeHigh;
         instr.cond = CondFlag;
       end
-      241: begin
+      242: begin
         instr.alu = AluAdd;
         instr.src = SrcTotal;
         instr.dst = DstTotal;
@@ -1070,167 +1074,167 @@ module tic_loop_program_rom
         instr.next = NextReturn;
       end
       // zero-sum fill: v = sat(v - m - below, lo, hi)
-      242: begin
+      243: begin
         instr.act = ActFillStart;
       end
-      243: begin
+      244: begin
         instr.coef = 1'b1;
         instr.shadow = 1'b1;
       end
-      244: begin
+      245: begin
         instr.alu = AluLoad;
         instr.src = SrcCoef;
       end
-      245: begin
+      246: begin
         instr.alu = AluSub;
         instr.src = SrcFillMean;
         instr.cin = CinFill;
       end
-      246: begin
+      247: begin
         instr.alu = AluLess;
         instr.src = SrcRangeLow;
       end
-      247: begin
+      248: begin
         instr.alu = AluLoad;
         instr.src = SrcRangeLow;
         instr.cond = CondFlag;
       end
-      248: begin
+      249: begin
         instr.alu = AluMore;
         instr.src = SrcRangeHigh;
       end
-      249: begin
+      250: begin
         instr.alu = AluLoad;
         instr.src = SrcRangeHigh;
         instr.cond = CondFlag;
       end
-      250: begin
+      251: begin
         instr.alu = AluMore;
         instr.src = SrcRangeLow;
         instr.write = 1'b1;
       end
-      251: begin
+      252: begin
         instr.alu = AluLess;
         instr.src = SrcRangeHigh;
         instr.act = ActMarkClamped;
       end
-      252: begin
+      253: begin
         instr.alu = AluAdd;
         instr.src = SrcTotal;
         instr.dst = DstTotal;
         instr.act = ActMarkClamped;
         instr.next = NextLane;
-        instr.target = LoopPcWidth'(243);
-      end
-      253: begin
-        instr.next = NextPass;
-        instr.target = LoopPcWidth'(242);
+        instr.target = LoopPcWidth'(244);
       end
       254: begin
+        instr.next = NextPass;
+        instr.target = LoopPcWidth'(243);
+      end
+      255: begin
         instr.next = NextReturn;
       end
       // frozen loop: copy the active values
-      255: begin
+      256: begin
         instr.coef = 1'b1;
       end
-      256: begin
+      257: begin
         instr.alu = AluLoad;
         instr.src = SrcCoef;
       end
-      257: begin
+      258: begin
         instr.write = 1'b1;
         instr.next = NextLane;
-        instr.target = LoopPcWidth'(255);
+        instr.target = LoopPcWidth'(256);
       end
-      258: begin
+      259: begin
         instr.next = NextReturn;
       end
       // pair statistic: q = 2 a dr - b dp - b dp'
-      259: begin
+      260: begin
         instr.ram = 1'b1;
       end
-      260: begin
+      261: begin
         instr.alu = AluLoad;
         instr.src = SrcMantP16;
         instr.ram = 1'b1;
       end
-      261: begin
+      262: begin
         instr.alu = AluSub;
         instr.src = SrcPowerSum;
       end
-      262: begin
+      263: begin
         instr.alu = AluShift;
         instr.src = SrcRegC;
         instr.dst = DstTmp;
         instr.ram = 1'b1;
       end
-      263: begin
+      264: begin
         instr.alu = AluLoad;
         instr.src = SrcMantR16;
       end
-      264: begin
+      265: begin
         instr.alu = AluSub;
         instr.src = SrcPairSum;
       end
-      265: begin
+      266: begin
         instr.alu = AluShift;
         instr.src = SrcRegC;
         instr.dst = DstLaneSum;
         instr.ram = 1'b1;
         instr.ram_next = 1'b1;
       end
-      266: begin
+      267: begin
         instr.alu = AluLoad;
         instr.src = SrcMantP16;
       end
-      267: begin
+      268: begin
         instr.alu = AluSub;
         instr.src = SrcPowerSum;
       end
-      268: begin
+      269: begin
         instr.alu = AluShift;
         instr.src = SrcRegC;
       end
-      269: begin
+      270: begin
         instr.mul = 1'b1;
         instr.mul_b = 1'b1;
       end
-      270: begin
+      271: begin
         instr.mul = 1'b1;
         instr.mul_src = MulLaneSum;
       end
-      271: begin
+      272: begin
         instr.alu = AluLoad;
         instr.src = SrcProduct;
         instr.neg = NegAlways;
         instr.mul = 1'b1;
         instr.mul_src = MulLaneSum;
       end
-      272: begin
+      273: begin
         instr.alu = AluAdd;
         instr.src = SrcProduct;
         instr.mul = 1'b1;
         instr.mul_src = MulTmp;
         instr.mul_b = 1'b1;
       end
-      273: begin
-        instr.alu = AluAdd;
-        instr.src = SrcProduct;
-      end
       274: begin
-        instr.alu = AluSub;
+        instr.alu = AluAdd;
         instr.src = SrcProduct;
       end
       275: begin
-        instr.alu = AluShift;
-        instr.src = SrcRegD;
+        instr.alu = AluSub;
+        instr.src = SrcProduct;
       end
       276: begin
+        instr.alu = AluShiftWide;
+        instr.src = SrcRegD;
+      end
+      277: begin
         instr.alu = AluAdd;
         instr.src = SrcRegE;
       end
-      277: begin
-        instr.alu = AluSat;
+      278: begin
+        instr.alu = AluSatWide;
         instr.dst = DstRegE;
         instr.next = NextReturn;
       end

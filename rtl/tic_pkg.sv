@@ -130,17 +130,20 @@ package tic_pkg;
   localparam int unsigned WindowProducts = 2 * NumLanes;
 
   // Loop engine. Every statistic is read as a 15-bit mantissa through its
-  // class shift, so the update's values fit a 20-bit word. The accumulator
-  // is wider to hold the 29-bit pair statistic q and the 36-bit window
-  // moments of the concentration test after their fixed shift.
+  // class shift, so the update's values fit a 20-bit word. The skew loop's
+  // prefix sums take two words, and the accumulator holds their sum and
+  // difference with a carry to spare.
   localparam int unsigned LoopWordWidth = 20;
-  localparam int unsigned LoopAccWidth = 30;
+  localparam int unsigned LoopChainWidth = 2 * LoopWordWidth;
+  localparam int unsigned LoopAccWidth = LoopChainWidth + 2;
+  localparam int unsigned LoopBitsWidth = 6;
   localparam int unsigned LoopImmWidth = 21;
   localparam int unsigned LoopPcWidth = 9;
   localparam int unsigned LoopCycleWidth = 13;
   localparam int unsigned MantWidth = 15;
   localparam int unsigned MantScaleShift = 4;  // 16 p[l] and friends
   localparam int unsigned ClassKeepBits = 14;
+  localparam int unsigned ConcExtraBits = 3;  // X of the concentration test
   localparam int unsigned ClassBitsWidth = 6;
   localparam int unsigned ClassShiftWidth = 5;
   localparam int unsigned StepWidth = 18;  // step after leakage
@@ -175,6 +178,8 @@ package tic_pkg;
     AluSub,
     AluShift,    // acc >>> operand, or a saturating left shift when negative
     AluSat,      // sat20
+    AluShiftWide,  // as AluShift, a left shift saturating to 40 bits
+    AluSatWide,    // sat40
     AluLess,     // flag = acc < operand
     AluMore,     // flag = acc > operand
     AluSetFlag
@@ -211,6 +216,9 @@ package tic_pkg;
     SrcLead,
     SrcClassP,
     SrcClassM,
+    SrcClassConc,  // max(0, e - 3)
+    SrcConcP,      // P[l] >> max(0, e - 3)
+    SrcConcR,      // R[l] >>> max(0, e - 3)
     SrcLogWindows,
     SrcFloor,
     SrcConcShift,

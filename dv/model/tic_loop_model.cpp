@@ -127,8 +127,12 @@ bool concentration_test(const StatSums& sums, uint32_t log_windows, uint32_t con
   const Wide bq = Wide{sums.block_square} >> (kConcLogBlocks + h);
   const Wide bs = shift_signed(shift_signed(sums.block_sum, kConcLogBlocks), h / 2);
   const Wide variance = bq - bs * bs;
-  const Wide difference = m.p[0] + m.p[1] - 2 * m.r[0];
-  const int shift = static_cast<int>(log_windows + conc_shift) + h + 2 - m.e;
+  // Lanes 0 and 1 can differ by less than one mantissa LSB, so X is read
+  // with three bits more. Each P term stays below 2^17, so X fits the word.
+  const int extra = std::max(0, m.e - kConcExtraBits);
+  const Wide difference = (Wide{sums.power[0]} >> extra) + (Wide{sums.power[1]} >> extra) -
+                          2 * shift_signed(sums.pair[0], extra);
+  const int shift = static_cast<int>(log_windows + conc_shift) + h + 2 - extra;
   return variance > shift_word(difference, shift);
 }
 

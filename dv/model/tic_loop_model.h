@@ -39,6 +39,8 @@ constexpr int32_t kSkewLimit = 1510;
 constexpr uint32_t kConcBlocksNeeded = 1024;
 constexpr int kConcLogBlocks = 10;
 constexpr int kConcMantissaBits = 18;
+// X of the concentration test takes three bits more than the mantissas
+constexpr int kConcExtraBits = 3;
 
 // The skew prefix sums take two words and four guard bits
 constexpr int kSkewGuardBits = 4;

@@ -1079,7 +1079,11 @@ bool concentration_test(const tic::StatSums& s, int w, int conc_shift) {
   const Big bq = floor_div(s.block_square, power_of_two(10 + h));
   const Big bs = floor_div(floor_div(s.block_sum, 1024), power_of_two(h / 2));
   const Big v = bq - bs * bs;
-  return v > sh(x.p[0] + x.p[1] - 2 * x.r[0], w + conc_shift + h + 2 - x.e);
+  const int ex = std::max(0, x.e - 3);
+  const Big difference = floor_div(s.power[0], power_of_two(ex)) +
+                         floor_div(s.power[1], power_of_two(ex)) -
+                         2 * floor_div(s.pair[0], power_of_two(ex));
+  return v > sh(difference, w + conc_shift + h + 2 - ex);
 }
 
 std::array<uint32_t, 3> reasons(const tic::StatSums& s, int w, const tic::LoopConfig& c,
@@ -1591,9 +1595,10 @@ void test_update_reasons() {
   dc.pair.fill(static_cast<int64_t>(0.999 * (1 << 30)));
   check(reasons(dc, config) == Reasons{0, 0, 8}, "near DC");
 
-  // Concentration: BQ = 4 << 10 gives h = 0, bq = 4, V = 4. p[0] = p[1] =
-  // 8192 and r[0] = (2^30 - 2^17) >> 17 = 8191, so X = 2 and the shift is
-  // 12 + 2 + 0 + 2 - 17 = -1: V > 4 fires only from BQ = 5 << 10.
+  // Concentration: BQ = 4 << 10 gives h = 0, bq = 4, V = 4. e = 17 reads X
+  // with ex = 14: P[0] >> 14 = P[1] >> 14 = 65536 and R[0] >>> 14 =
+  // (2^30 - 2^17) >> 14 = 65528, so X = 16 and the shift is
+  // 12 + 2 + 0 + 2 - 14 = 2: V > 4 fires only from BQ = 5 << 10.
   tic::StatSums conc = sums;
   conc.blocks = 1024;
   conc.block_square = 4 << 10;
@@ -1607,8 +1612,8 @@ void test_update_reasons() {
 
   // With BQ = 66560 << 18, BQ >> 10 has 25 bits and h = 7 rounds up to 8:
   // bq = 66560, bs = (-2^22 >>> 10) >>> 4 = -256, V = 66560 - 65536 = 1024.
-  // R[0] = -2^30 makes r[0] = -8192 and X = 32768, CONC_SHIFT 0 shifts it by
-  // 12 + 0 + 8 + 2 - 17 = 5 to 1024.
+  // R[0] = -2^30 makes R[0] >>> 14 = -65536 and X = 262144, CONC_SHIFT 0
+  // shifts it by 12 + 0 + 8 + 2 - 14 = 8 to 1024.
   conc.blocks = 1024;
   conc.pair[0] = -(int64_t{1} << 30);
   conc.block_sum = -(int64_t{1} << 22);
@@ -1616,6 +1621,19 @@ void test_update_reasons() {
   check(!tic::concentration_test(conc, 12, 0), "V equal to X >> 5, h = 8");
   conc.block_square += uint64_t{1} << 18;
   check(tic::concentration_test(conc, 12, 0), "V above X >> 5, h = 8");
+
+  // Lanes 0 and 1 within one mantissa LSB: P[0] = P[1] = 2^30 + 2^17 - 2^14
+  // and R[0] = 2^30 give p = r = 8192 at e = 17, which would read X = 0. At
+  // ex = 14: 2 (65536 + 7) - 2 * 65536 = 14, the shift is 12 + 2 + 0 + 2 - 14
+  // = 2 and sh(14, 2) = 3, so V = 3 holds and V = 4 fires.
+  conc = sums;
+  conc.blocks = 1024;
+  conc.power[0] = conc.power[1] = (uint64_t{1} << 30) + (1 << 17) - (1 << 14);
+  conc.pair[0] = int64_t{1} << 30;
+  conc.block_square = 3 << 10;
+  check(!tic::concentration_test(conc, 12, 2), "V equal to X with three bits more");
+  conc.block_square = 4 << 10;
+  check(tic::concentration_test(conc, 12, 2), "V above X with three bits more");
 }
 
 // One update at W = 13 on a constant word x = k - 8, so C = 2^18 and the
