@@ -776,6 +776,18 @@ u0 + 7935, each loop's sixteen values from the cycle its step fields are
 read up to the next cycle of the table, and are fixed from cycle u0 + 7936
 until the commit.
 
+A bank read of the update waits while a CRC walk holds the bank's read port,
+so every snapshot walk (48 cycles) during a phase that reads the bank delays
+that phase. The tests phase, which reads the sixteen active offsets, ends
+with 320 cycles of its slot to spare, and the three loop phases have more.
+Every slot therefore absorbs six snapshot walks without any change to the
+timing above. With more walks in one slot a phase can run past the start of
+the next slot, and the next phase then starts late. Each field is still read
+in its cycle of the table, and the commit is requested in cycle
+n_last + 8192 or when the update's last phase has ended, whichever is later.
+While the commit is delayed this way the REASON fields keep their old values
+(REASON 9 marks only a commit held by the snapshot lock).
+
 Commands
 --------
 
