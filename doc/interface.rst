@@ -779,7 +779,7 @@ until the commit.
 A bank read of the update waits while a CRC walk holds the bank's read port,
 so every snapshot walk (48 cycles) during a phase that reads the bank delays
 that phase. The tests phase, which reads the sixteen active offsets, ends
-with 320 cycles of its slot to spare, and the three loop phases have more.
+with 325 cycles of its slot to spare, and the three loop phases have more.
 Every slot therefore absorbs six snapshot walks without any change to the
 timing above. With more walks in one slot a phase can run past the start of
 the next slot, and the next phase then starts late. Each field is still read

@@ -607,7 +607,8 @@ Bound checkers
        counted words only from qualified words
    * - ``tic_loop_step_checker``
      - Vector sum T exact when a zero-sum pass takes it, every written value
-       in its coefficient range (a frozen skew loop in the 12-bit field)
+       in its coefficient range (a frozen skew loop in the 12-bit field),
+       POWER_FLOOR read only in cycle u0 + 256
    * - ``tic_loop_checker``
      - Commit cycle, program done before it, shadow writes of a loop only in
        its slot, frozen loops kept, lane means, loop writes only in TRACK,

@@ -70,21 +70,24 @@ label('sum_m')
 op('Add', 'MantM', next='Lane', target='sum_m')
 op(dst='LaneSum')
 
-# Update tests
+# Update tests. POWER_FLOOR is loaded straight from the register in the
+# slot's first cycle, which the sums phase always reaches in time, so the
+# engine holds no copy of it. A wait moves on in cycle imm + 1, so the load
+# follows a wait for SlotTests - 2.
 note('update tests')
-op(next='Wait', imm='SlotTests')
-note('clipping: CL > (2^W >> CLIP_SHIFT)')
-op('Load', 'ClipLimit')
-op('Less', 'Clip', test='Clip')
-
 note('low power: SP < sh(POWER_FLOOR, e - W - 4)')
 op('Load', 'ClassP')
 op('Sub', 'LogWindows')
 op('Sub', 4, dst='Tmp')
+op(next='Wait', imm='SlotTests - 2')
 op('Load', 'Floor')
 op('Shift', 'Tmp')
 op('Sat')
 op('More', 'PowerSum', test='Power')
+
+note('clipping: CL > (2^W >> CLIP_SHIFT)')
+op('Load', 'ClipLimit')
+op('Less', 'Clip', test='Clip')
 
 note('offset test: mo in b, cm in a, 20 cm in d, kc - 1 - f in tmp')
 op('Load', 'Zero')

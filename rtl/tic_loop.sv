@@ -71,7 +71,6 @@ module tic_loop
   // Configuration, each group read in the cycle of its slot
   logic [4:0] log_windows;
   logic [NumLoops-1:0] loop_enable;
-  logic [23:0] power_floor;
   logic [4:0] clip_shift;
   logic [4:0] conc_shift;
   logic [4:0] spread_shift;
@@ -185,7 +184,8 @@ module tic_loop
   );
 
   // Configuration. LOG_WINDOWS is taken when an accumulation starts, every
-  // other field in the cycle of its slot.
+  // other field in the cycle of its slot. POWER_FLOOR has no copy because
+  // the program loads it in exactly that cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) log_windows <= CalCfgReset.log_windows;
     else if (ctrl.acc_start) log_windows <= cal_cfg.log_windows;
@@ -212,7 +212,6 @@ module tic_loop
 
   always_ff @(posedge tests_clk) begin
     loop_enable <= cal_cfg.loop_enable;
-    power_floor <= cal_cfg.power_floor;
     clip_shift <= cal_cfg.clip_shift;
     conc_shift <= cal_cfg.conc_shift;
     spread_shift <= cal_cfg.spread_shift;
@@ -365,7 +364,7 @@ module tic_loop
       SrcClassM: operand = LoopAccWidth'(class_m);
       SrcClassConc: operand = LoopAccWidth'(class_conc);
       SrcLogWindows: operand = LoopAccWidth'(log_windows);
-      SrcFloor: operand = LoopAccWidth'(power_floor);
+      SrcFloor: operand = LoopAccWidth'(cal_cfg.power_floor);
       SrcConcShift: operand = LoopAccWidth'(conc_shift);
       SrcSpreadShift: operand = LoopAccWidth'(spread_shift);
       SrcNyquistShift: operand = LoopAccWidth'(nyquist_shift);

@@ -105,11 +105,20 @@ module tic_loop_alu
   assign add_a = alu == AluLoad ? '0 : {acc[LoopAccWidth-1], acc};
   assign add_b = {operand[LoopAccWidth-1], operand} ^ {AddWidth{invert}};
 
-  // Carry select: the high half is formed for both carries of the low half
+  // Carry select in three sections: the middle one is formed for both
+  // carries of the low one, the high one for both carries of the middle
+  localparam int unsigned MidWidth = 14;
+  localparam int unsigned HighLow = LowWidth + MidWidth;
+  localparam int unsigned HighWidth = AddWidth - HighLow;
+
   logic low_carry;
-  logic [AddWidth-LowWidth-1:0] high_zero;
-  logic [AddWidth-LowWidth-1:0] high_one;
+  logic [MidWidth-1:0] mid_zero;
+  logic [MidWidth-1:0] mid_one;
+  logic [1:0] mid_carry;
+  logic [HighWidth-1:0] high_zero;
+  logic [HighWidth-1:0] high_one;
   logic [1:0] high_carry;
+  logic mid_out;
 
   tic_ripple_add #(
       .Width(LowWidth)
@@ -122,27 +131,49 @@ module tic_loop_alu
   );
 
   tic_ripple_add #(
-      .Width(AddWidth - LowWidth)
-  ) u_add_zero (
-      .a(add_a[AddWidth-1:LowWidth]),
-      .b(add_b[AddWidth-1:LowWidth]),
+      .Width(MidWidth)
+  ) u_add_mid_zero (
+      .a(add_a[HighLow-1:LowWidth]),
+      .b(add_b[HighLow-1:LowWidth]),
+      .carry_in(1'b0),
+      .sum(mid_zero),
+      .carry_out(mid_carry[0])
+  );
+
+  tic_ripple_add #(
+      .Width(MidWidth)
+  ) u_add_mid_one (
+      .a(add_a[HighLow-1:LowWidth]),
+      .b(add_b[HighLow-1:LowWidth]),
+      .carry_in(1'b1),
+      .sum(mid_one),
+      .carry_out(mid_carry[1])
+  );
+
+  tic_ripple_add #(
+      .Width(HighWidth)
+  ) u_add_high_zero (
+      .a(add_a[AddWidth-1:HighLow]),
+      .b(add_b[AddWidth-1:HighLow]),
       .carry_in(1'b0),
       .sum(high_zero),
       .carry_out(high_carry[0])
   );
 
   tic_ripple_add #(
-      .Width(AddWidth - LowWidth)
-  ) u_add_one (
-      .a(add_a[AddWidth-1:LowWidth]),
-      .b(add_b[AddWidth-1:LowWidth]),
+      .Width(HighWidth)
+  ) u_add_high_one (
+      .a(add_a[AddWidth-1:HighLow]),
+      .b(add_b[AddWidth-1:HighLow]),
       .carry_in(1'b1),
       .sum(high_one),
       .carry_out(high_carry[1])
   );
 
-  assign sum[AddWidth-1:LowWidth] = low_carry ? high_one : high_zero;
-  assign sum_carry = low_carry ? high_carry[1] : high_carry[0];
+  assign sum[HighLow-1:LowWidth] = low_carry ? mid_one : mid_zero;
+  assign mid_out = low_carry ? mid_carry[1] : mid_carry[0];
+  assign sum[AddWidth-1:HighLow] = mid_out ? high_one : high_zero;
+  assign sum_carry = mid_out ? high_carry[1] : high_carry[0];
 
   assign negative = sum[AddWidth-1];
   assign zero = sum == '0;

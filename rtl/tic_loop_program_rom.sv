@@ -65,51 +65,50 @@ module tic_loop_program_rom
       13: begin
         instr.dst = DstLaneSum;
       end
-      // update tests
-      14: begin
-        instr.next = NextWait;
-        instr.imm = LoopImmWidth'(SlotTests);
-      end
-      // clipping: CL > (2^W >> CLIP_SHIFT)
-      15: begin
-        instr.alu = AluLoad;
-        instr.src = SrcClipLimit;
-      end
-      16: begin
-        instr.alu = AluLess;
-        instr.src = SrcClip;
-        instr.test = TestClip;
-      end
       // low power: SP < sh(POWER_FLOOR, e - W - 4)
-      17: begin
+      14: begin
         instr.alu = AluLoad;
         instr.src = SrcClassP;
       end
-      18: begin
+      15: begin
         instr.alu = AluSub;
         instr.src = SrcLogWindows;
       end
-      19: begin
+      16: begin
         instr.alu = AluSub;
         instr.src = SrcImm;
         instr.dst = DstTmp;
         instr.imm = LoopImmWidth'(4);
       end
-      20: begin
+      17: begin
+        instr.next = NextWait;
+        instr.imm = LoopImmWidth'(SlotTests - 2);
+      end
+      18: begin
         instr.alu = AluLoad;
         instr.src = SrcFloor;
       end
-      21: begin
+      19: begin
         instr.alu = AluShift;
         instr.src = SrcTmp;
       end
-      22: begin
+      20: begin
         instr.alu = AluSat;
       end
-      23: begin
+      21: begin
         instr.alu = AluMore;
         instr.src = SrcPowerSum;
         instr.test = TestPower;
+      end
+      // clipping: CL > (2^W >> CLIP_SHIFT)
+      22: begin
+        instr.alu = AluLoad;
+        instr.src = SrcClipLimit;
+      end
+      23: begin
+        instr.alu = AluLess;
+        instr.src = SrcClip;
+        instr.test = TestClip;
       end
       // offset test: mo in b, cm in a, 20 cm in d, kc - 1 - f in tmp
       24: begin

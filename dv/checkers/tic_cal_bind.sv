@@ -126,7 +126,9 @@ bind tic_loop tic_loop_step_checker u_loop_step_checker (
     .kind(seq.wr_kind),
     .learning(learn[loop_sel]),
     .write_value(seq.wr_data),
-    .total(total)
+    .total(total),
+    .floor_read(go && instr.src == tic_pkg::SrcFloor),
+    .update_cycle(update_cycle)
 );
 
 bind tic_monitor tic_monitor_checker u_monitor_checker (

@@ -1,4 +1,5 @@
-// Loop steps and zero-sum fill: vector sum and coefficient ranges
+// Loop steps and zero-sum fill: vector sum and coefficient ranges, and the
+// cycle of the POWER_FLOOR read
 
 module tic_loop_step_checker
   import tic_pkg::*;
@@ -12,13 +13,21 @@ module tic_loop_step_checker
     input coef_kind_e kind,
     input logic learning,
     input logic [CoefWidth-1:0] write_value,
-    input logic [VectorSumWidth-1:0] total
+    input logic [VectorSumWidth-1:0] total,
+    input logic floor_read,
+    input logic [LoopCycleWidth-1:0] update_cycle
 );
 
   default clocking @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
+
+  // POWER_FLOOR has no copy in the engine, so its one read must fall in the
+  // named cycle
+  floor_read_in_slot :
+  assert property (floor_read |-> update_cycle == LoopCycleWidth'(SlotTests))
+  else $error("loop engine read POWER_FLOOR outside the first cycle of the tests slot");
 
   localparam int signed OffsetLow = -(2 ** (OffsetWidth - 1));
   localparam int signed OffsetHigh = 2 ** (OffsetWidth - 1) - 1;
