@@ -529,12 +529,7 @@ The tests of the loop engine's unit bench are below. Statistics come from a
 synthetic tone or band noise with random lane mismatch, or are set to an
 extreme. A mismatch prints the update, its statistics, configuration,
 active set and expected result, and a watchdog fails an update that has not
-committed 16 cycles after it was due. Two checks can be left out by name for
-a known issue of the engine: ``+waive=reason_commit`` leaves REASON open in
-a commit cycle after a wait and in one refused by a soft reset, and
-``+waive=busy_soft_reset`` leaves UPDATE_BUSY and the mode hold open in
-cycle n_last + 48 when a soft reset acts at its end. One line of each test
-concerned runs without them and is listed in the known issues.
+committed 16 cycles after it was due.
 
 .. list-table::
    :header-rows: 1

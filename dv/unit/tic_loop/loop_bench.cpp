@@ -133,17 +133,6 @@ Bench::Bench(const Options& options_in)
   limit_ = options.number("limit", 50'000'000);
   trace_from_ = options.number("trace_from", kNever);
   trace_to_ = options.number("trace_to", 0);
-  // Checks left out by name, each for a known issue of the design
-  std::stringstream waivers(options.text("waive"));
-  for (std::string name; std::getline(waivers, name, ',');) {
-    if (name == "reason_commit") {
-      waive_reason_commit_ = true;
-    } else if (name == "busy_soft_reset") {
-      waive_busy_soft_reset_ = true;
-    } else {
-      fail("+waive takes reason_commit and busy_soft_reset, not " + name);
-    }
-  }
 
   top_.reset(new Vtic_loop_unit(context_.get()));
   for (int lane = 0; lane < kLanes; ++lane) {
@@ -673,17 +662,9 @@ void Bench::check_state() {
 
   // The one cycle in which a commit starts to wait may or may not show
   // REASON 9 already
-  bool reason_open = e.phase == Phase::kComputed && cycle_ == e.n_last + tic::kLoopCommitDelay &&
-                     !commit_take_ && !soft_now_;
-
-  // +waive=reason_commit also leaves REASON open in a commit cycle after a
-  // wait and in a commit cycle refused by a soft reset
-  if (waive_reason_commit_ && e.phase == Phase::kComputed &&
-      cycle_ >= e.n_last + tic::kLoopCommitDelay && (commit_take_ || soft_now_) &&
-      (soft_now_ || cycle_ > e.n_last + tic::kLoopCommitDelay)) {
-    reason_open = true;
-    ++tally.waived;
-  }
+  const bool reason_open = e.phase == Phase::kComputed &&
+                           cycle_ == e.n_last + tic::kLoopCommitDelay && !commit_take_ &&
+                           !soft_now_;
   for (int loop = 0; loop < kLoops; ++loop) {
     const uint32_t seen = static_cast<uint32_t>(get_field(top_->health, kHealthBits * loop, kHealthBits));
     uint32_t expected = health_word(loop);
@@ -701,16 +682,12 @@ void Bench::check_state() {
   }
   if (top_->gear != gear_word()) mismatch("GEAR", hex(gear_word()), hex(top_->gear));
 
-  // +waive=busy_soft_reset leaves update_busy and mode_hold open in the
-  // start cycle n_last + 48 when a soft reset acts at its end
-  const bool busy_open = waive_busy_soft_reset_ && e.phase == Phase::kStarting && soft_now_;
-  if (busy_open) ++tally.waived;
   const bool busy = e.phase != Phase::kIdle;
-  if (static_cast<bool>(top_->update_busy) != busy && !busy_open) {
+  if (static_cast<bool>(top_->update_busy) != busy) {
     mismatch("update_busy", busy ? "1" : "0", top_->update_busy ? "1" : "0");
   }
-  const bool hold_needed = !busy_open && (e.phase == Phase::kStarting || e.phase == Phase::kComputed ||
-                                          (e.phase == Phase::kCommitting && cycle_ == e.commit));
+  const bool hold_needed = e.phase == Phase::kStarting || e.phase == Phase::kComputed ||
+                           (e.phase == Phase::kCommitting && cycle_ == e.commit);
   if (hold_needed && !top_->mode_hold) mismatch("mode_hold", "1 from n_last + 48 to a", "0");
   if (!busy && top_->mode_hold) mismatch("mode_hold", "0 outside an update", "1");
 

@@ -153,7 +153,6 @@ struct Tally {
   uint64_t big_shift = 0;
   uint64_t gear_zero = 0;
   uint64_t leak = 0;
-  uint64_t waived = 0;
 };
 
 class Bench {
@@ -286,8 +285,6 @@ class Bench {
   uint64_t limit_ = 0;
   uint64_t trace_from_ = kNever;
   uint64_t trace_to_ = 0;
-  bool waive_reason_commit_ = false;
-  bool waive_busy_soft_reset_ = false;
 
   // Sequencer
   bool in_reset_ = false;

@@ -363,7 +363,6 @@ void report(Bench& bench, double seconds) {
               static_cast<unsigned long long>(t.conv_count_255), static_cast<unsigned long long>(t.div_count_255),
               static_cast<unsigned long long>(t.big_shift), static_cast<unsigned long long>(t.gear_zero),
               static_cast<unsigned long long>(t.leak));
-  if (t.waived) std::printf("waived: %llu cycles\n", static_cast<unsigned long long>(t.waived));
 }
 
 void require(bool condition, const std::string& what) {
