@@ -463,7 +463,8 @@ Register map
    * - 0x000
      - ID
      - RO
-     - 0x54494301
+     - 0x54494310: [31:8] "TIC" in ASCII, [7:4] major and [3:0] minor
+       release number (release 1.0)
    * - 0x004
      - MODE_REQ
      - RW

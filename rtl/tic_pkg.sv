@@ -469,7 +469,7 @@ package tic_pkg;
   // Coefficient windows: base + 0x40 * kind + 4 * lane
   localparam int unsigned CoefKindStride = 'h40;
 
-  localparam logic [31:0] IdValue = 32'h5449_4301;
+  localparam logic [31:0] IdValue = 32'h5449_4310;  // "TIC", release 1.0
 
   // STATUS fields
   localparam int unsigned StatusModeLsb = 0;

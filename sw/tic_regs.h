@@ -2,7 +2,7 @@
 #ifndef TIC_REGS_H
 #define TIC_REGS_H
 
-#define TIC_ID_VALUE 0x54494301u
+#define TIC_ID_VALUE 0x54494310u /* "TIC", release 1.0 */
 
 /* Register offsets */
 #define TIC_REG_ID              0x000u
