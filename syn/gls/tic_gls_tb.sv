@@ -14,7 +14,7 @@ module tic_gls_tb;
 
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrQualLevel = 12'h040;
-  localparam logic [31:0] IdValue = 32'h5449_4301;
+  localparam logic [31:0] IdValue = 32'h5449_4310;
   localparam logic [31:0] QualLevelReset = 32'd1920;
 
   logic clk = 1'b0;
