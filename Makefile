@@ -321,7 +321,9 @@ sweep: $(TB_BIN)
 #
 # Each row of the table plants one fault in its own copy of the RTL, builds
 # the harness against the copy with the tb recipe and runs the row's test. A
-# killed mutant counts as passed.
+# killed mutant counts as passed. The time limits leave room for eight builds
+# at once on a loaded machine; a build or test that runs out of time is never
+# a kill.
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_DIR := $(BUILD)/mutants
@@ -329,7 +331,7 @@ MUTANT_DIR := $(BUILD)/mutants
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --testlist $(TESTLIST) --rtl-f $(RTL_F) --known $(KNOWN_ISSUES) \
-	  --out $(MUTANT_DIR) --jobs $(JOBS)
+	  --out $(MUTANT_DIR) --jobs $(JOBS) --build-timeout 1200 --test-timeout 600
 
 # Synthesis on ASAP7, TOP selects the unit. KEEP_UNITS=1 keeps every unit
 # whole as well, in a run of its own, so that cells can be counted by unit.
