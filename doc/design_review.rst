@@ -588,7 +588,8 @@ by a test, not by the review.
        guarantees ``a - b >= 4`` whenever the skew loop learns. The
        arithmetic stays bit-exactly specified for every value.
      - Model self-test; ``loop_freeze +case=near_dc``; the loop unit bench
-       draws DC_SHIFT over its whole field
+       draws DC_SHIFT from 0 to 24, reserved values included, bit-exact
+       against the model
    * - N3
      - When the deviation shift d is 1 or more, the floors of dp and dr are
        the same on every lane and add the same term to every pair
@@ -611,7 +612,7 @@ by a test, not by the review.
        and what happens beyond (a later phase starts late, fields are still
        read in their named cycles, the commit waits for the program's end),
        and the other figures are updated. The bound checker asserts that
-       every phase ends inside its slot.
+       every shadow write of a loop falls inside that loop's slot.
      - Loop unit bench line with several snapshot walks in one update;
        ``snapshot_*`` tests
    * - N5
