@@ -246,7 +246,7 @@ their reset configuration in these tests.
      - One loop disabled in LOOP_ENABLE over three updates: REASON 1, its
        coefficients equal to the loaded set bit-exactly, the others learning
    * - ``loop_snapshot``
-     - SNAPSHOT taken before n_last + 1024 and held past it: REASON 9, no
+     - SNAPSHOT taken before n_last + 8192 and held past it: REASON 9, no
        commit, UPDATE_BUSY high, then RELEASE in cycle r and the commit in
        r+2 (UPDATE_COUNT checked on both sides of it), the next
        accumulation starting in the commit cycle and one more update. Two
