@@ -250,10 +250,9 @@ their reset configuration in these tests.
        commit, UPDATE_BUSY high, then RELEASE in cycle r and the commit in
        r+2 (UPDATE_COUNT checked on both sides of it), the next
        accumulation starting in the commit cycle and one more update. Two
-       lines place the SNAPSHOT 90 and 110 cycles after the update starts,
-       so that its CRC walk holds the bank's read port during the offset
-       test, first in its pass over the active offsets and then in its lane
-       steps
+       lines place the SNAPSHOT 300 and 420 cycles after the update starts,
+       inside the tests phase, whose offset test reads the active offsets
+       through the port that the CRC walk then holds
    * - ``loop_soft_reset``
      - Soft reset at a random point of an update after a first one: no
        commit, both banks equal to the active set before the update,
