@@ -330,7 +330,7 @@ MUTANT_DIR := $(BUILD)/mutants
 
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --testlist $(TESTLIST) --rtl-f $(RTL_F) --known $(KNOWN_ISSUES) \
+	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --testlist $(TESTLIST) $(LOOP_UNIT_LIST) --rtl-f $(RTL_F) --known $(KNOWN_ISSUES) \
 	  --out $(MUTANT_DIR) --jobs $(JOBS) --build-timeout 1200 --test-timeout 600
 
 # Synthesis on ASAP7, TOP selects the unit. KEEP_UNITS=1 keeps every unit

@@ -25,6 +25,20 @@ BUILD_ENV = {key: value for key, value in os.environ.items()
              if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
 
 
+# A row's test runs on the top-level harness, or on the loop engine's unit
+# bench when its name starts with loop_unit_. Each is built with its own
+# make recipe into its own folder of the copy.
+BENCHES = {
+    "top": {"target": "tb", "variable": "TB_DIR", "folder": "obj", "binary": "Vtic_top"},
+    "loop_unit": {"target": "{folder}/Vtic_loop_unit", "variable": "LOOP_UNIT_DIR",
+                  "folder": "loop_unit", "binary": "Vtic_loop_unit"},
+}
+
+
+def bench_of(test):
+    return "loop_unit" if test.startswith("loop_unit_") else "top"
+
+
 def read_table(path):
     rows, problems = [], []
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -99,21 +113,23 @@ def plant(row, folder):
     return number
 
 
-def build(folder, make, timeout):
-    """Build the harness against the copy with the tb target's own recipe."""
+def build(folder, make, timeout, bench="top"):
+    """Build the bench against the copy with its make target's own recipe."""
+    spec = BENCHES[bench]
     relative = folder.relative_to(ROOT)
+    output = f"{relative}/{spec['folder']}"
     recipe = subprocess.run(
-        [make, "--no-print-directory", "-n", "-B", "tb", f"TB_DIR={relative}/obj",
-         f"RTL_F={relative}/rtl.f", "JOBS=1"],
+        [make, "--no-print-directory", "-n", "-B", spec["target"].format(folder=output),
+         f"{spec['variable']}={output}", f"RTL_F={relative}/rtl.f", "JOBS=1"],
         cwd=ROOT, env=BUILD_ENV, capture_output=True, text=True)
     if recipe.returncode != 0 or "verilator" not in recipe.stdout:
-        return "build-error", "no tb recipe from make -n"
+        return "build-error", f"no {bench} recipe from make -n"
 
     # A lighter optimisation of the model code is the one change allowed
     script, count = re.subn(r"OPT_FAST=\S+", "OPT_FAST=-O1", recipe.stdout)
     if count != 1:
-        return "build-error", "tb recipe does not set OPT_FAST"
-    log = folder / "build.log"
+        return "build-error", f"{bench} recipe does not set OPT_FAST"
+    log = folder / f"build_{bench}.log"
     try:
         with log.open("w") as output:
             done = subprocess.run(["bash", "-euo", "pipefail", "-c", script], cwd=ROOT,
@@ -129,8 +145,9 @@ def build(folder, make, timeout):
 def run_test(folder, test, seed, plusargs, timeout):
     """Run one test as make test does; PASS, FAIL or TIMEOUT with its last line."""
     log = folder / f"{test}.{seed}.log"
-    command = [str(folder / "obj" / "Vtic_top"), f"+test={test}", f"+seed={seed}", *plusargs,
-               "+verilator+rand+reset+2"]
+    spec = BENCHES[bench_of(test)]
+    command = [str(folder / spec["folder"] / spec["binary"]), f"+test={test}", f"+seed={seed}",
+               *plusargs, "+verilator+rand+reset+2"]
     try:
         with log.open("w") as output:
             done = subprocess.run(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT,
@@ -148,11 +165,14 @@ def baseline(args, tests):
     """Clean copy: every named test must pass, or its kills mean nothing."""
     folder = args.out / "clean"
     copy_rtl(args.rtl_f, folder)
-    failed = build(folder, args.make, args.build_timeout)
-    if failed:
-        return {key: failed[1] for key in tests}
     results = {}
+    for bench in sorted({bench_of(test) for test, _ in tests}):
+        failed = build(folder, args.make, args.build_timeout, bench)
+        if failed:
+            results.update({key: failed[1] for key in tests if bench_of(key[0]) == bench})
     for (test, seed), plusargs in tests.items():
+        if (test, seed) in results:
+            continue
         verdict, note = run_test(folder, test, seed, plusargs, args.test_timeout)
         results[(test, seed)] = None if verdict == "PASS" else note
     return results
@@ -206,7 +226,7 @@ def mutant(args, row, plusargs):
     copy_rtl(args.rtl_f, folder)
     if plant(row, folder) is None:
         return "line-gone", f"{row['file']} no longer holds the line"
-    failed = build(folder, args.make, args.build_timeout)
+    failed = build(folder, args.make, args.build_timeout, bench_of(row["test"]))
     if failed:
         return failed
     verdict, note = run_test(folder, row["test"], row["seed"], plusargs, args.test_timeout)
@@ -219,7 +239,8 @@ def mutant(args, row, plusargs):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", type=Path, default=ROOT / "dv/mutants/mutants.tsv")
-    parser.add_argument("--testlist", type=Path, default=ROOT / "dv/tests/testlist.txt")
+    parser.add_argument("--testlist", type=Path, nargs="+",
+                        default=[ROOT / "dv/tests/testlist.txt", ROOT / "dv/unit/tic_loop/testlist.txt"])
     parser.add_argument("--rtl-f", default="rtl/tic_rtl.f")
     parser.add_argument("--out", type=Path, default=ROOT / "build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -236,7 +257,9 @@ def main():
     args.out = args.out.resolve()
 
     rows, problems = read_table(args.table.resolve())
-    testlist = read_testlist(args.testlist.resolve())
+    testlist = {}
+    for path in args.testlist:
+        testlist.update(read_testlist(path.resolve()))
     for row in rows:
         if (row["test"], row["seed"]) not in testlist:
             problems.append(f"{row['id']}: {row['test']} {row['seed']} is not in the testlist")
