@@ -141,13 +141,13 @@ otherwise.
 | Measured spurs against first-order theory from the residual mismatch | 19 of 19 cases agree | 10 % + -106 dBFS | `make sweep` |
 | Corner cases on the RTL: tone on 3·fs/16, at 0.49 fs, 0.5 ps skew step, receive gaps with AGC steps, clipping bursts, power cycle | freezes, exact holds and restore as specified | | `make sweep`; `make test` runs t0.13 and clip |
 | Tone 101 kHz above fs/16 | offset loop frozen, skew residual -7.5 dB | 20 dB (the case's own check) | `make sweep` (listed) |
-| Line and branch coverage of the RTL over the test lists | COVERAGE_FIGURE | 90 % | `make coverage` |
+| Line and branch coverage of the RTL over the test lists | 99.9 % of 1,940 lines and 99.6 % of 801 branches, every cover point hit | 90 % | `make coverage` |
 | Image spurs with ideal coefficients, -1 dBFS tones 0.02 to 0.40 fs | -104.0 to -87.2 dBFS | path share -82, target -72 dBFS | `make test` (oracle) |
 | Offset spurs with ideal coefficients, tones | -107.2 to -105.6 dBFS | path share -95, target -85 dBFS | `make test` (oracle) |
 | Image and offset spurs with ideal coefficients, -6 dBFS noise | -101.4 and -106.6 dBFS (residual fit) | -82 and -95 dBFS | `make test` (oracle) |
 | Image spurs with every lane at the range edge, ideal coefficients | -82.4 (alternating, 0.38 fs), -81.4 (alternating, 0.40 fs), -78.7 dBFS (pairs, 0.40 fs) | path share -82 dBFS | `make test` (oracle, two listed known issues) |
 | Formal proofs: bank commit and active copy, frozen coefficients at the bank, APB completer, register writes and holds, interrupt registers, bounded APB wait, sequencer mode changes and exclusions, capture schedule | 7 of 7 property sets proved (k-induction at depth 4 to 6, or pdr), every cover reached | | `make formal` |
-| Planted faults | MUTANT_FIGURE | at most 2 waived | `make mutants` |
+| Planted faults | 49 rows: 44 killed (M83 on the loop unit bench), 3 proved equivalent by miters that the runner runs (M43, M62, M65), 1 waived as equivalent (M13), 1 listed survivor (M87); the full run of the table gave 43 killed before M83 moved to the unit bench, and M83 and M87 were then run alone with the same target | at most 2 waived | `make mutants` |
 | Cells, whole block | 45,990, only the arithmetic bit cells, rows and trees kept | under 40,000 | `make synth` |
 | Worst setup slack at the slow corner | +251.8 ps (+336.4 ps register to register) | 0 | `make synth` |
 | Cells, correction path and bank | 23,852 (lane 6,368, differentiator 9,760, skew product 7,152, input 572) and 4,171, together 28,023 | 30,000 together | `make synth KEEP_UNITS=1` |
@@ -292,4 +292,4 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | The bounded-wait proof of the register block assumes that the bank's read port is free at least once every 64 cycles. | The interface specification bounds the CRC walks and the statistics reads but not the loop engine's bank reads; the bound checker's twin of the property runs in every test. |
 | `make pnr` of the whole block has not finished routing, so it has no routed timing, power, DRC, antenna or unrouted-net figures. Its best figures are +34.1 ps setup and +0.30 ps hold after clock tree synthesis, and -19.5 ps setup and -4.8 ps hold after global routing. | Two attempts, both on the block before the word-serial engine (68,562 and 53,862 cells in layout); the second was stopped in the first pass of detailed routing after 58 minutes with 7,827 violations at 90 %, to free the machine's memory for the release's sign-off checks. The units laid out alone meet sign-off, but only the three lane units, before the shared tree, and none with interface ports. |
 | `make gls` was not run on this release, and it does not reach the calibration side beyond its reset. | It passed on the block before the word-serial engine. The test runs in FREEZE with zero coefficients; an accumulation of 2^12 windows is about 200,000 cycles, several hours in Icarus at this size. |
-COVERAGE_ROW
+| Coverage leaves 5 lines and branch arms unhit: the two returns and two conditions of the ALU's 20-bit and 40-bit saturation functions and the first arm of the loop's gear shift function. | `make coverage`. Each is taken in every update that learns (the loop unit bench compares every result with the model), but Verilator counts no hit on a `return` inside a function. None of the five has an exclusion. |
