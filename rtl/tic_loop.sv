@@ -123,6 +123,7 @@ module tic_loop
   logic commit_wait;
   logic commit_waited;
   logic [4:0] loop_shift;
+  logic [GearWidth:0] raised_shift;
   logic [15:0] limit;
   logic signed [CoefWidth-1:0] range_low;
   logic signed [CoefWidth-1:0] range_high;
@@ -137,18 +138,6 @@ module tic_loop
       next = {next[DitherWidth-2:0], next[15] ^ next[13] ^ next[12] ^ next[10]};
     end
     return next;
-  endfunction
-
-  // Shift of a loop: SHIFT_FINAL when GEAR_UPDATES is zero, else
-  // min(SHIFT_START + k, SHIFT_FINAL)
-  function automatic logic [4:0] gear_shift(input logic [4:0] shift_start,
-                                            input logic [4:0] shift_final,
-                                            input logic [7:0] gear_updates,
-                                            input logic [GearWidth-1:0] k);
-    logic [GearWidth:0] raised;
-    raised = {1'b0, shift_start} + {1'b0, k};
-    if (gear_updates == '0 || raised > {1'b0, shift_final}) return shift_final;
-    return raised[4:0];
   endfunction
 
   function automatic logic [ClassBitsWidth-1:0] bit_count(input logic [ClassInputWidth-1:0] value);
@@ -251,10 +240,14 @@ module tic_loop
     div_count <= cal_cfg.div_count;
   end
 
-  // Loop settings. The skew loop's limit halves with every gear, which
-  // keeps a converged set from walking on the noisy skew statistic near DC.
-  assign loop_shift = gear_shift(loop_step[loop_sel].shift_start, loop_step[loop_sel].shift_final,
-                                 loop_step[loop_sel].gear_updates, gear[loop_sel]);
+  // Loop settings. The shift is SHIFT_FINAL when GEAR_UPDATES is zero, else
+  // min(SHIFT_START + k, SHIFT_FINAL). The skew loop's limit halves with every
+  // gear, which keeps a converged set from walking on the noisy skew
+  // statistic near DC.
+  assign raised_shift = {1'b0, loop_step[loop_sel].shift_start} + {1'b0, gear[loop_sel]};
+  assign loop_shift = loop_step[loop_sel].gear_updates == '0 ||
+      raised_shift > {1'b0, loop_step[loop_sel].shift_final} ?
+      loop_step[loop_sel].shift_final : raised_shift[4:0];
   assign limit = loop_sel == LoopSkew ? step_max[LoopSkew] >> gear[LoopSkew] : step_max[loop_sel];
 
   // Coefficient range of each loop

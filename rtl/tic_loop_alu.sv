@@ -75,19 +75,9 @@ module tic_loop_alu
   logic [LoopAccWidth-1:0] chain_left;
   logic chain_over;
   logic [LoopAccWidth-1:0] shifted_wide;
-
-  function automatic logic [LoopWordWidth-1:0] sat_word(input logic [LoopAccWidth-1:0] value);
-    if (value[LoopAccWidth-1:LoopWordWidth-1] == '0 || value[LoopAccWidth-1:LoopWordWidth-1] == '1)
-      return value[LoopWordWidth-1:0];
-    return value[LoopAccWidth-1] ? LoopWordWidth'(WordMin) : LoopWordWidth'(WordMax);
-  endfunction
-
-  function automatic logic [LoopChainWidth-1:0] sat_chain(input logic [LoopAccWidth-1:0] value);
-    if (value[LoopAccWidth-1:LoopChainWidth-1] == '0 ||
-        value[LoopAccWidth-1:LoopChainWidth-1] == '1)
-      return value[LoopChainWidth-1:0];
-    return value[LoopAccWidth-1] ? ChainMin : ChainMax;
-  endfunction
+  logic word_fits;
+  logic chain_fits;
+  logic [LoopChainWidth-1:0] chain_saturated;
 
   // Adder: a + (b ^ invert) + carry_in. NegIfNegative only ever comes with
   // the accumulator as operand, so the sign is taken from acc, which keeps
@@ -182,7 +172,16 @@ module tic_loop_alu
   // Shifter. The amount is the operand after negation, selected apart from
   // the operand so that the shifter's load stays off the adder's inputs.
   assign amount = negate ? -signed'(shift_operand) : signed'(shift_operand);
-  assign saturated = sat_word(acc);
+
+  // Saturation of acc to a word and to a chain word
+  assign word_fits = acc[LoopAccWidth-1:LoopWordWidth-1] == '0 ||
+      acc[LoopAccWidth-1:LoopWordWidth-1] == '1;
+  assign saturated = word_fits ? acc[LoopWordWidth-1:0] :
+      acc[LoopAccWidth-1] ? LoopWordWidth'(WordMin) : LoopWordWidth'(WordMax);
+  assign chain_fits = acc[LoopAccWidth-1:LoopChainWidth-1] == '0 ||
+      acc[LoopAccWidth-1:LoopChainWidth-1] == '1;
+  assign chain_saturated = chain_fits ? acc[LoopChainWidth-1:0] :
+      acc[LoopAccWidth-1] ? ChainMin : ChainMax;
 
   always_comb begin
     funnel = signed'({acc, FracWidth'(0)}) >>> amount[5:0];
@@ -213,7 +212,8 @@ module tic_loop_alu
   always_comb begin
     shifted_wide = funnel[FunnelWidth-1:FracWidth];
     if (amount < 0) begin
-      if (chain_over) shifted_wide = LoopAccWidth'(signed'(acc[LoopAccWidth-1] ? ChainMin : ChainMax));
+      if (chain_over)
+        shifted_wide = LoopAccWidth'(signed'(acc[LoopAccWidth-1] ? ChainMin : ChainMax));
       else shifted_wide = chain_left;
     end
   end
@@ -234,7 +234,7 @@ module tic_loop_alu
       AluShift: result = shifted;
       AluSat: result = LoopAccWidth'(signed'(saturated));
       AluShiftWide: result = shifted_wide;
-      AluSatWide: result = LoopAccWidth'(signed'(sat_chain(acc)));
+      AluSatWide: result = LoopAccWidth'(signed'(chain_saturated));
       default: result = acc;
     endcase
   end
@@ -277,7 +277,9 @@ module tic_loop_alu
   logic [NumChains-1:0][LoopChainWidth-1:0] chains;
   logic [NumChains-1:0] chain_clk;
 
-  assign word_dst = {DstLaneSum, DstPairSum, DstPowerSum, DstRegD, DstRegC, DstRegB, DstRegA, DstTmp};
+  assign word_dst = {
+    DstLaneSum, DstPairSum, DstPowerSum, DstRegD, DstRegC, DstRegB, DstRegA, DstTmp
+  };
   assign chain_dst = {DstRegF, DstRegE};
 
   for (genvar w = 0; w < NumWords; w++) begin : g_word
