@@ -74,23 +74,29 @@ def unit_totals(local, children, top):
     return units
 
 
-def read_slack(path):
-    """Worst setup slack from the slack-only table of the timing report."""
+def read_slack(path, may_be_empty=False):
+    """Worst setup slack from the slack-only table of the timing report, or
+    None where the tool says the group has no path and may_be_empty is set"""
     slacks = []
+    no_paths = False
     with open(path) as report:
         table = False
         for line in report:
             fields = line.split()
             if fields == ["Group", "Slack"]:
                 table = True
+            elif line.strip() == "No paths found.":
+                no_paths = True
             elif table and len(fields) == 2:
                 try:
                     slacks.append(float(fields[1]))
                 except ValueError:
                     fail(f"unparsed slack line: {line.strip()}")
-    if not slacks:
-        fail(f"no setup slack table in {path}")
-    return min(slacks)
+    if slacks:
+        return min(slacks)
+    if no_paths and may_be_empty:
+        return None
+    fail(f"no setup slack table in {path}")
 
 
 def main():
@@ -104,14 +110,19 @@ def main():
     if total != hierarchy_total:
         fail(f"cells per unit add up to {total}, Yosys counts {hierarchy_total}")
     slack = read_slack(timing_path)
-    core_slack = read_slack(core_path)
+    # A unit whose inputs or outputs are its only registers has no
+    # register-to-register path
+    core_slack = read_slack(core_path, may_be_empty=top != "tic_top")
 
     print(f"{'unit':<24}{'instances':>10}{'cells':>10}")
     for unit, (depth, instances, cells) in units.items():
         print(f"{'  ' * depth + unit:<24}{instances:>10}{cells:>10}")
     print(f"total cells: {total}")
     print(f"worst setup slack at WC: {slack:.1f} ps")
-    print(f"worst register-to-register setup slack at WC: {core_slack:.1f} ps")
+    if core_slack is None:
+        print("worst register-to-register setup slack at WC: no such path")
+    else:
+        print(f"worst register-to-register setup slack at WC: {core_slack:.1f} ps")
 
 
 if __name__ == "__main__":
