@@ -61,13 +61,14 @@ module tic_lane
   endfunction
 
   booth_digits_t digits;
-  logic [RowWidth-1:0] multiplicand;
+  logic [RowWidth:0] multiplicand;
   logic [NumRows-1:0][ZWidth-1:0] rows;
   logic [UWidth-1:0] u_next;
   logic unused_gain;
 
   assign digits = booth_recode(gain[GainWidth-1:CoefDropBits], 1'b0);
-  assign multiplicand = {x[SampleWidth-1], x};
+  // A zero below the LSB is the bit a whole row's doubling shifts in
+  assign multiplicand = {x[SampleWidth-1], x, 1'b0};
 
   // The bank holds the gain two bits finer than the lanes apply it
   assign unused_gain = ^gain[CoefDropBits-1:0];
@@ -80,27 +81,15 @@ module tic_lane
 
     logic [RowWidth-Cut-1:0] row;
 
-    if (Cut == 0) begin : g_whole
-      tic_booth_row #(
-          .Width(RowWidth),
-          .Cut  (0)
-      ) u_row (
-          .multiplicand(multiplicand),
-          .below(1'b0),
-          .digit(digits[i]),
-          .row(row)
-      );
-    end else begin : g_cut
-      tic_booth_row #(
-          .Width(RowWidth),
-          .Cut  (Cut)
-      ) u_row (
-          .multiplicand(multiplicand[RowWidth-1:Cut]),
-          .below(multiplicand[Cut-1]),
-          .digit(digits[i]),
-          .row(row)
-      );
-    end
+    tic_booth_row #(
+        .Width(RowWidth),
+        .Cut  (Cut)
+    ) u_row (
+        .multiplicand(multiplicand[RowWidth:Cut+1]),
+        .below(multiplicand[Cut]),
+        .digit(digits[i]),
+        .row(row)
+    );
 
     assign rows[i] = ZWidth'(row);
   end

@@ -73,7 +73,7 @@ module tic_skew_mac
   endfunction
 
   booth_digits_t digits;
-  logic [RowWidth-1:0] multiplicand;
+  logic [RowWidth:0] multiplicand;
   logic [NumRows-1:0][AccWidth-1:0] rows;
   logic [AccWidth-1:0] carry_ins;
   logic [HeldWidth-1:0] held_next;
@@ -82,7 +82,8 @@ module tic_skew_mac
   logic unused_skew;
 
   assign digits = booth_recode(skew[SkewWidth-1:CoefDropBits], 1'b1);
-  assign multiplicand = {deriv[DerivWidth-1], deriv};
+  // A zero below the LSB is the bit a whole row's doubling shifts in
+  assign multiplicand = {deriv[DerivWidth-1], deriv, 1'b0};
 
   // The bank holds the skew two bits finer than the lanes apply it
   assign unused_skew = ^skew[CoefDropBits-1:0];
@@ -94,27 +95,15 @@ module tic_skew_mac
 
     logic [RowWidth-Cut-1:0] row;
 
-    if (Cut == 0) begin : g_whole
-      tic_booth_row #(
-          .Width(RowWidth),
-          .Cut  (0)
-      ) u_row (
-          .multiplicand(multiplicand),
-          .below(1'b0),
-          .digit(digits[i]),
-          .row(row)
-      );
-    end else begin : g_cut
-      tic_booth_row #(
-          .Width(RowWidth),
-          .Cut  (Cut)
-      ) u_row (
-          .multiplicand(multiplicand[RowWidth-1:Cut]),
-          .below(multiplicand[Cut-1]),
-          .digit(digits[i]),
-          .row(row)
-      );
-    end
+    tic_booth_row #(
+        .Width(RowWidth),
+        .Cut  (Cut)
+    ) u_row (
+        .multiplicand(multiplicand[RowWidth:Cut+1]),
+        .below(multiplicand[Cut]),
+        .digit(digits[i]),
+        .row(row)
+    );
 
     assign rows[i] = AccWidth'(row) << row_left(i);
   end
