@@ -112,6 +112,9 @@ bind tic_top tic_loop_checker u_loop_checker (
     .loop_wr_data(loop_seq.wr_data),
     .learn(u_loop.learn),
     .clamped(u_loop.clamped),
+    .loop_sel(u_loop.loop_sel),
+    .fill_done(u_loop.running && u_loop.instr.next == tic_pkg::NextPass &&
+               u_loop.u_program.pass == 2'(tic_pkg::ZeroSumPasses - 1)),
     .running(u_loop.running),
     .update_cycle(u_loop.update_cycle)
 );
@@ -124,7 +127,11 @@ bind tic_loop tic_loop_step_checker u_loop_step_checker (
     .take(go && instr.act == tic_pkg::ActFillStart),
     .write(seq.wr_en),
     .kind(seq.wr_kind),
+    .write_lane(seq.wr_lane),
     .learning(learn[loop_sel]),
+    .clamped(clamped[loop_sel]),
+    .fill_done(running && instr.next == tic_pkg::NextPass &&
+               u_program.pass == 2'(tic_pkg::ZeroSumPasses - 1)),
     .write_value(seq.wr_data),
     .total(total),
     .floor_read(go && instr.src == tic_pkg::SrcFloor),

@@ -35,6 +35,8 @@ module tic_loop_checker
     // Engine
     input logic [NumLoops-1:0] learn,
     input logic [NumLoops-1:0] clamped,
+    input loop_e loop_sel,
+    input logic fill_done,
     input logic running,
     input logic [LoopCycleWidth-1:0] update_cycle
 );
@@ -187,10 +189,11 @@ module tic_loop_checker
 
   // Formal twins
   //
-  // make formal (set frozen) proves at the bank that a frozen loop's
-  // coefficients stay bit-exact, assuming the two write rules below, which
-  // are checked here. The zero-sum rule is checked here only: its proof
-  // would need a whole update of the loop engine.
+  // make formal proves at the bank (set frozen) that a frozen loop's
+  // coefficients stay bit-exact, assuming the two write rules below. The
+  // engine's set loop proves the write-back rule and set loop_fill the
+  // zero-sum fill. The track rule and the sums at the commit are checked
+  // here only.
   function automatic logic [CoefWidth-1:0] active_word(input coef_kind_e kind,
                                                        input logic [LaneIdxWidth-1:0] lane);
     case (kind)
@@ -224,6 +227,20 @@ module tic_loop_checker
   assert property (commit_take && learn[LoopSkew] && !clamped[LoopSkew] |->
                    lane_total(widen(shadow_skew), SkewWidth) == 0)
   else $error("learned skews do not sum to zero");
+
+  // The last fill pass leaves the shadow vector of a learning loop summing to
+  // zero unless a lane sits at its range limit
+  function automatic int shadow_sum(input loop_e kind);
+    case (kind)
+      LoopOffset: return lane_total(shadow_offset, OffsetWidth);
+      LoopGain: return lane_total(widen(shadow_gain), GainWidth);
+      default: return lane_total(widen(shadow_skew), SkewWidth);
+    endcase
+  endfunction
+
+  formal_fill_shadow_sums_zero :
+  assert property (fill_done && learn[loop_sel] && !clamped[loop_sel] |-> shadow_sum(loop_sel) == 0)
+  else $error("zero-sum fill left a shadow vector that does not sum to zero");
 
   formal_frozen_write_seen :
   cover property (loop_wr_en && !learn[loop_wr_kind]);

@@ -125,7 +125,8 @@ module tic_frozen_formal
   assume property (@(posedge clk)
       initial_cycles[0] || foreground == last_foreground || last_reload);
 
-  // The probed loop is frozen: its writes carry the lane's active value
+  // The probed loop is frozen: its writes carry the lane's active value.
+  // Set loop proves this on the engine (frozen_write_active).
   assume property (@(posedge clk)
       !(loop_write && wr_kind == probe_kind) || wr_data == active_word(probe_kind, wr_lane));
 
