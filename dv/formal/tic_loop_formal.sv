@@ -548,7 +548,21 @@ module tic_loop_formal
        (pc != LoopPcWidth'(PcFillRead) || (instr.coef && instr.shadow)) &&
        (pc != LoopPcWidth'(PcFrozen) || (instr.coef && !instr.shadow)) &&
        (pc != LoopPcWidth'(PcFillReturn) || instr.next == NextReturn) &&
-       (pc != LoopPcWidth'(PcFillPass) || instr.next == NextPass)))
+       (pc != LoopPcWidth'(PcFillPass) || instr.next == NextPass) &&
+       (pc != LoopPcWidth'(PcTestsTail - 1) || instr.next == NextLane) &&
+       ((pc == LoopPcWidth'(PcOffsetStepCall) || pc == LoopPcWidth'(PcGainStepCall) ||
+         pc == LoopPcWidth'(PcSkewStepCall)) == (instr.next == NextCall &&
+                                                 instr.target == LoopPcWidth'(PcStep))) &&
+       ((pc == LoopPcWidth'(PcOffsetFillCall) || pc == LoopPcWidth'(PcGainFillCall) ||
+         pc == LoopPcWidth'(PcSkewFillCall)) == (instr.next == NextCall &&
+                                                 instr.target == LoopPcWidth'(PcFill))) &&
+       ((pc == LoopPcWidth'(PcOffsetFrozen) || pc == LoopPcWidth'(PcGainFrozen) ||
+         pc == LoopPcWidth'(PcSkewFrozen)) == (instr.next == NextCall &&
+                                               instr.target == LoopPcWidth'(PcFrozen))) &&
+       ((pc == LoopPcWidth'(PcSkewMeanCall) || pc == LoopPcWidth'(PcSkewPairCall)) ==
+        (instr.next == NextCall && instr.target == LoopPcWidth'(PcPair))) &&
+       ((pc == LoopPcWidth'(PcSkewMeanEnd) || pc == LoopPcWidth'(PcSkewStepEnd)) ==
+        (instr.act == ActLaneZero))))
 
   // Return addresses of the subroutines
   `TIC_LOOP_PROPERTY(LayerProgram, return_points,
