@@ -189,7 +189,8 @@ Second reading
      - high
      - Integer steps are made to sum to exactly zero, with the remainder
        taken from lanes in a fixed order.
-     - ``make study``; ``loop_track`` (zero-sum checked at every commit)
+     - ``make study``; ``loop_track`` (zero-sum checked at every commit);
+       ``make formal`` (``loop_zero``, the fill's result)
    * - R2
      - A -1 dBFS tone 101 kHz above fs/16 leaves a 10.7 LSB lane-mean
        pattern, below the offset freeze threshold, and the offset loop

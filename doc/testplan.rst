@@ -600,14 +600,17 @@ Bound checkers
      - Candidates 32 to 63 words apart, first candidate at r+2, windows and
        counted words only from qualified words
    * - ``tic_loop_step_checker``
-     - Vector sum T exact when a zero-sum pass takes it, every written value
-       in its coefficient range (a frozen skew loop in the 12-bit field),
-       POWER_FLOOR read only in cycle u0 + 256
+     - Vector sum T exact when a zero-sum pass takes it, every lane written
+       once per pass and all sixteen before a zero-sum pass, every written
+       value in its coefficient range (a frozen skew loop in the 12-bit
+       field), the values of the last fill pass summing to zero unless
+       CLAMPED is set, POWER_FLOOR read only in cycle u0 + 256
    * - ``tic_loop_checker``
      - Commit cycle, program done before it, shadow writes of a loop only in
        its slot, frozen loops kept, lane means, loop writes only in TRACK,
-       a frozen loop writes back its active values, a learned vector without
-       a clamped lane sums to zero
+       a frozen loop writes back its active values, the shadow vector of a
+       learning loop summing to zero after its fill and at the commit
+       unless CLAMPED is set
 
 Formal proofs
 -------------
@@ -627,8 +630,8 @@ history registers that the harness keeps. Every property also stands as
 concurrent SVA in the unit's bound checker, under a name starting with
 ``formal_``, so that every Verilator test checks it too.
 
-The clock gates of the bank, the capture unit, the register block and the
-sequencer are modelled with a latch for simulation. Before the proof, ``formalff -declockgate`` turns each
+The clock gates of the bank, the capture unit, the register block, the
+sequencer and the loop engine are modelled with a latch for simulation. Before the proof, ``formalff -declockgate`` turns each
 gated register into a register with a clock enable, which behaves the same at
 every rising edge and lets the solvers work on one clock.
 
@@ -646,7 +649,7 @@ the set, and ``make formal`` prints one line per set and fails if any set
 fails. A set listed in the known issues as ``formal <set>`` is reported as
 XFAIL while it fails and as XPASS once it passes. ``python3 dv/formal/run.py
 --only <set>`` runs single sets. Every set is proved on the current RTL, and
-the whole target took 3 min 44 s with ``JOBS=2``.
+the whole target took 6 min 14 s with ``JOBS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -685,21 +688,52 @@ the whole target took 3 min 44 s with ``JOBS=2``.
      - k-induction
      - 6
      - proved under the assumptions below
-   * - A frozen loop writes back each lane's active value, and the loop
-       engine writes the shadow bank only in TRACK
-     - ``tic_loop``
-     - simulation
-     -
-     - checked by ``make test`` only
-   * - The vector sum T from which the zero-sum step starts equals the sum of
-       the step values written since the loop's clear, and every step value
-       lies in its coefficient range
-     - ``tic_loop``
-     - simulation
-     -
-     - checked by ``make test`` and ``make unit`` only
-   * - A loop that learned without a clamped lane commits a vector that sums
-       to exactly zero
+   * - Every bank write for a loop that does not learn in the update carries
+       the value the bank returns for an active read of the same kind and
+       lane
+     - ``tic_loop`` (``loop``)
+     - k-induction
+     - 2
+     - proved
+   * - The program reaches the step and fill subroutines only for a loop that
+       learns and the frozen copy only for one that does not, each step pass
+       and each fill pass writes every lane of the loop in work exactly once,
+       and a fill pass starts only after all sixteen
+     - ``tic_loop`` (``loop``)
+     - k-induction
+     - 2
+     - proved
+   * - Each fill pass gives lane l the value sat(v[l] - m - below(l), lo,
+       hi) from the lane's value at the pass start, every value a learning
+       loop writes lies in its range, and CLAMPED is set when a lane of the
+       pass ends at lo or hi
+     - ``tic_loop`` (``loop_fill``)
+     - k-induction
+     - 2
+     - proved under the layers below
+   * - The running sums the harness keeps over the lanes written in a pass
+       equal the shadow values, the start values, the means and the extra
+       units of those lanes
+     - ``tic_loop`` (``loop_lanes``)
+     - k-induction
+     - 2
+     - proved under the layers below
+   * - T equals the sum of the values written since SetLoop or FillStart,
+       and a fill pass without a cut lane adds to it each lane's start value
+       less m and its extra unit
+     - ``tic_loop`` (``loop_total``)
+     - k-induction
+     - 2
+     - proved under the layers below
+   * - When the fill of a learning loop returns, the loop's sixteen shadow
+       values sum to exactly zero unless CLAMPED is set
+     - ``tic_loop`` (``loop_zero``)
+     - k-induction
+     - 2
+     - proved under the layers below
+   * - The loop engine writes the shadow bank only in TRACK, and a loop that
+       learned without a clamped lane commits a vector that sums to exactly
+       zero
      - ``tic_loop``
      - simulation
      -
@@ -780,9 +814,9 @@ most of them are proved in another set:
 * ``frozen`` in addition: the host writes only in FOREGROUND (proved in
   ``regs``), entering or leaving FOREGROUND reloads the shadow copy (proved
   in ``seq``), the loop engine writes only outside FOREGROUND, and the frozen
-  loop writes back each lane's active value. The last two are the loop
-  engine's and are checked in simulation only (``formal_writes_in_track``
-  and ``formal_frozen_writes_active``). Bypass is held low so that the
+  loop writes back each lane's active value. Set ``loop`` proves the last
+  on the engine (``frozen_write_active``), and the one before it is checked
+  in simulation only (``formal_writes_in_track``). Bypass is held low so that the
   outputs show the active copy; ``coef_bank`` shows that bypass never
   changes it. The set covers every mode: in FREEZE, BYPASS and FOREGROUND
   the loop engine does not write at all, which the write rule allows.
@@ -805,12 +839,82 @@ most of them are proved in another set:
   word flags, and the checker ``candidate_spacing`` checks the candidates
   themselves in every test.
 
-Two properties are not proved formally. The frozen loop's write-back and the
-zero-sum pass itself sit in the loop engine, whose update runs for almost
-1,000 cycles through a 78-bit datapath before it commits, far beyond a
-bounded proof in the time of ``make formal``, and the zero-sum pass has no
-unit boundary of its own. Both are checked by the bound checker in every update
-of every test.
+The loop engine runs a whole update for 8,144 cycles, far beyond a bounded
+proof, so its five sets (``loop``, ``loop_fill``, ``loop_lanes``,
+``loop_total`` and ``loop_zero``) prove invariants by induction instead. They
+share one harness, ``tic_loop_formal``, which stands in for the bank: it
+keeps the shadow copy of the loop in work from the engine's write port and
+returns it on shadow reads, and it returns a probed active value, held
+through the update, for one kind and lane that the solver picks. Most
+invariants are tied to addresses of the program table (which loop a part of
+the program works for and whether it learns, the return addresses, the lane
+index and the lanes written so far at each address, the accumulator and flag
+along the range cut of a step and along each lane of a fill pass), and the
+harness also checks that the table still has the expected instructions at
+those addresses. For the fill the harness takes a snapshot of the shadow
+values when a pass starts and keeps running sums over the lanes done: their
+start values, their means m and their extra units, so that every induction
+step only adds one lane.
+
+One induction over all invariants did not finish in 20 minutes, while each
+layer alone closes at depth 2 (the clocked assertions are sampled, so this is
+a one-step induction) within about a minute. In ``make formal`` the five
+proofs took 7 to 58 s and their covers 16 to 180 s. Each set therefore proves
+one layer and assumes only layers that other sets prove without it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Set
+     - Layer
+     - Assumes
+   * - ``loop``
+     - Program structure, lanes written, frozen write-back
+     - nothing but reset
+   * - ``loop_fill``
+     - Each lane of a fill pass, write ranges, CLAMPED
+     - ``loop``
+   * - ``loop_lanes``
+     - Harness sums over the lanes written
+     - ``loop``
+   * - ``loop_total``
+     - T and the sum of a pass without a cut lane
+     - ``loop``, ``loop_fill``
+   * - ``loop_zero``
+     - Fill total and the zero-sum result
+     - ``loop``, ``loop_lanes``, ``loop_total``
+
+The inputs of the engine are free: statistics, products, lane sums, counts,
+configuration, control, ``rd_grant`` and ``commit_take``. The only
+assumption on them is ``rst_n`` low in the first cycle. The bank model
+encodes what the interface specification guarantees during an update: the
+shadow copy changes only by the engine's writes and the active copy not at
+all, because the host writes and commits only in FOREGROUND, which the mode
+hold keeps out (proved in ``regs`` and ``seq``), a reload comes only with a
+mode change or a soft reset, which ends the program, and the loop's own
+commit follows the program. Between updates both copies are free. The
+frozen write-back is ``frozen_write_active`` and the zero-sum result
+``zero_sum_at_return``, which holds when the fill subroutine returns. Their
+twins in the bound checkers are ``formal_frozen_writes_active``,
+``formal_fill_sums_zero`` (the values of the last pass, in
+``tic_loop_step_checker``, which the loop unit bench also runs) and
+``formal_fill_shadow_sums_zero`` (the bank's shadow copy), with
+``formal_lane_written_once`` and ``formal_pass_complete`` for the lanes of a
+pass. The invariants that only support the proof refer to program addresses
+and to the harness's own records and have no twin. What
+lies between the fill and the commit is checked in simulation only
+(``formal_offsets_sum_zero`` and its two twins), and so is the rule that the
+engine writes only in TRACK.
+
+The cover tasks of the loop sets do not start from reset, because the fill
+lies more than 1,000 cycles into an update. They assume every layer and start
+from any state that meets them, which the proofs show includes every
+reachable state. The covers are a fill returning after a non-zero correction
+and one returning with CLAMPED set, both after a lane written within the
+trace, lanes moved inside the range and cut at it, and a frozen loop writing
+back a non-zero probed value. These traces are at most six cycles long and
+show the triggers reachable from such states, not a whole update from reset.
 
 Coverage
 --------

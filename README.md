@@ -112,7 +112,7 @@ which is what `.ci/run` runs after installing what it needs.
 | `make test` | Model self-test, every line of `dv/tests/testlist.txt`, the unit tests of the statistics engine and of the loop engine, oracle spur tests |
 | `make unit` | The unit testbenches of the statistics engine and of the loop engine alone |
 | `make elab` | Yosys elaboration: no latch other than the clock gates' own, no loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the bank, the register block, the sequencer and the capture schedule, one line per property set |
+| `make formal` | SymbiYosys proofs of the bank, the register block, the sequencer, the capture schedule and the loop engine, one line per property set |
 | `make mutants` | The planted-fault table against its tests |
 | `make coverage` | Line and branch coverage of the RTL over both test lists, and every cover point, against the known issues |
 | `make synth` | ASAP7 synthesis of `tic_top` (or `TOP=<unit>`), slack at the slow corner; `KEEP_UNITS=1` keeps every unit whole for cells by unit |
@@ -146,7 +146,7 @@ otherwise.
 | Offset spurs with ideal coefficients, tones | -107.2 to -105.6 dBFS | path share -95, target -85 dBFS | `make test` (oracle) |
 | Image and offset spurs with ideal coefficients, -6 dBFS noise | -101.4 and -106.6 dBFS (residual fit) | -82 and -95 dBFS | `make test` (oracle) |
 | Image spurs with every lane at the range edge, ideal coefficients | -82.4 (alternating, 0.38 fs), -81.4 (alternating, 0.40 fs), -78.7 dBFS (pairs, 0.40 fs) | path share -82 dBFS | `make test` (oracle, two listed known issues) |
-| Formal proofs: bank commit and active copy, frozen coefficients at the bank, APB completer, register writes and holds, interrupt registers, bounded APB wait, sequencer mode changes and exclusions, capture schedule | 7 of 7 property sets proved (k-induction at depth 4 to 6, or pdr), every cover reached | | `make formal` |
+| Formal proofs: bank commit and active copy, frozen coefficients at the bank, APB completer, register writes and holds, interrupt registers, bounded APB wait, sequencer mode changes and exclusions, capture schedule, the loop engine's frozen write-back and zero-sum fill | 12 of 12 property sets proved (k-induction at depth 2 to 6, or pdr; each of the five loop engine sets assumes only layers that other sets prove), every cover reached (the loop engine's from states that meet its invariants) | | `make formal` |
 | Planted faults | 49 rows: 44 killed (M83 on the loop unit bench), 3 proved equivalent by miters that the runner runs (M43, M62, M65), 1 waived as equivalent (M13), 1 listed survivor (M87); the full run of the table gave 43 killed before M83 moved to the unit bench, and M83 and M87 were then run alone with the same target | at most 2 waived | `make mutants` |
 | Cells, whole block | 45,990, only the arithmetic bit cells, rows and trees kept | under 40,000 | `make synth` |
 | Worst setup slack at the slow corner | +251.8 ps (+336.4 ps register to register) | 0 | `make synth` |
@@ -282,7 +282,7 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | During pull-in the skew errors carry a ramp of up to about 6 skew LSB per update. | When lane powers differ by more than about 3 % the deviation shift d is 1 or more, and the floors of dp and dr, the same on every lane, add the same term to every pair statistic. Converged sets have d = 0, and the ramp moved no image figure of the study (review case N3). |
 | DC_SHIFT values above 10 are reserved. | The 15-bit mantissas resolve SP - SR only to about 2^-14 of SP, so a larger shift no longer guarantees a usable skew normaliser. The arithmetic stays bit-exactly specified, and the unit bench draws DC_SHIFT up to 24 against the model. |
 | More than six snapshot walks inside one slot of an update delay the later phases and the commit, which the C++ model does not follow. | The tests phase has 325 cycles to spare and every walk holds the bank port for 48 (*Pecos-TIADC interface specification*, Loop update timing). No test starts that many walks in one update. |
-| Two properties of the loop engine are checked in simulation only, not proved: a frozen loop writes back its active values, and a vector learned without a clamped lane sums to zero. | The word-serial update runs for 8,144 cycles through a program of 278 steps, beyond a bounded proof in the time of `make formal`. The proof of the full-width engine's step pipeline went with that engine. The proof of frozen coefficients at the bank (set `frozen`) assumes the first; the bound checker asserts both at every commit in every test. |
+| The loop engine's proofs end where the fill returns, so the zero-sum of the committed vector and the rule that the engine writes the shadow bank only in TRACK are checked in simulation only. The cover traces of the five loop sets start from states that meet the proved invariants, not from reset. | The frozen write-back (which the set `frozen` assumes at the bank) and the zero-sum fill are proved by induction in sets `loop` to `loop_zero`, five layers that each assume only layers proved without them, because one induction over all invariants did not finish in 20 minutes. The fill lies more than 1,000 cycles into an update, beyond a cover trace from reset. The bound checkers assert the commit sums and the TRACK rule in every test. |
 | Mutant M87 survives every test tried. | It corrupts the concentration test's class shift of BQ, which is non-zero only for block averages of s0 - s1 above about 700 half-LSB; no test yet decides the concentration test near its threshold with block sums that large. Listed in `dv/tests/known_issues.txt`; it needs a directed unit-bench case or a proof. |
 | The lane-mean assertion on committed gains and skews covers only loops that learned without a clamped lane. | After a clamp that follows the zero-sum step the lane mean may legitimately leave ±16 LSB, as the calibration algorithm allows. |
 | The area savings depend on the flow keeping the arithmetic leaf modules. | The kept full-adder, majority, compressor, Booth row and tree modules are mapped one by one; flattened, the flow's final mapping would rebuild the chains as fast adders. |
