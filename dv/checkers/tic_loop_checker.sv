@@ -191,7 +191,7 @@ module tic_loop_checker
   //
   // make formal proves at the bank (set frozen) that a frozen loop's
   // coefficients stay bit-exact, assuming the two write rules below. The
-  // engine's set loop proves the write-back rule and set loop_fill the
+  // engine's set loop proves the write-back rule and set loop_zero the
   // zero-sum fill. The track rule and the sums at the commit are checked
   // here only.
   function automatic logic [CoefWidth-1:0] active_word(input coef_kind_e kind,
@@ -229,7 +229,7 @@ module tic_loop_checker
   else $error("learned skews do not sum to zero");
 
   // The last fill pass leaves the shadow vector of a learning loop summing to
-  // zero unless a lane sits at its range limit
+  // zero unless CLAMPED is set
   function automatic int shadow_sum(input loop_e kind);
     case (kind)
       LoopOffset: return lane_total(shadow_offset, OffsetWidth);

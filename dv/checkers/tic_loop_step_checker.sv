@@ -78,7 +78,7 @@ module tic_loop_step_checker
   assert property (take && counting && !soft_reset |-> total == written)
   else $error("vector sum T differs from the sum of the written values");
 
-  // Formal twins (set loop)
+  // Formal twins (sets loop and loop_zero)
   formal_lane_written_once :
   assert property (write && counting |-> !lanes_written[write_lane])
   else $error("loop wrote a lane twice in one pass");
