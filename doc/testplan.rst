@@ -710,27 +710,27 @@ the whole target took 6 min 14 s with ``JOBS=2``.
      - ``tic_loop`` (``loop_fill``)
      - k-induction
      - 2
-     - proved under the layers below
+     - proved under the sets it assumes
    * - The running sums the harness keeps over the lanes written in a pass
        equal the shadow values, the start values, the means and the extra
        units of those lanes
      - ``tic_loop`` (``loop_lanes``)
      - k-induction
      - 2
-     - proved under the layers below
+     - proved under the sets it assumes
    * - T equals the sum of the values written since SetLoop or FillStart,
        and a fill pass without a cut lane adds to it each lane's start value
        less m and its extra unit
      - ``tic_loop`` (``loop_total``)
      - k-induction
      - 2
-     - proved under the layers below
+     - proved under the sets it assumes
    * - When the fill of a learning loop returns, the loop's sixteen shadow
        values sum to exactly zero unless CLAMPED is set
      - ``tic_loop`` (``loop_zero``)
      - k-induction
      - 2
-     - proved under the layers below
+     - proved under the sets it assumes
    * - The loop engine writes the shadow bank only in TRACK, and a loop that
        learned without a clamped lane commits a vector that sums to exactly
        zero
