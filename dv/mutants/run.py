@@ -35,6 +35,14 @@ BENCHES = {
 }
 
 
+def shown(path):
+    """A path inside the repository relative to it, any other as it is."""
+    try:
+        return path.relative_to(ROOT)
+    except ValueError:
+        return path
+
+
 def bench_of(test):
     return "loop_unit" if test.startswith("loop_unit_") else "top"
 
@@ -89,7 +97,7 @@ def copy_rtl(rtl_f, folder):
     for source in sources:
         copy = folder / "rtl" / Path(source).name
         shutil.copy(ROOT / source, copy)
-        copies.append(copy.relative_to(ROOT))
+        copies.append(shown(copy))
     (folder / "rtl.f").write_text("".join(f"{copy}\n" for copy in copies))
 
 
@@ -116,7 +124,7 @@ def plant(row, folder):
 def build(folder, make, timeout, bench="top"):
     """Build the bench against the copy with its make target's own recipe."""
     spec = BENCHES[bench]
-    relative = folder.relative_to(ROOT)
+    relative = shown(folder)
     output = f"{relative}/{spec['folder']}"
     recipe = subprocess.run(
         [make, "--no-print-directory", "-n", "-B", spec["target"].format(folder=output),
@@ -138,7 +146,7 @@ def build(folder, make, timeout, bench="top"):
     except subprocess.TimeoutExpired:
         return "timeout", f"build not finished after {timeout} s"
     if done.returncode != 0:
-        return "build-error", f"see {log.relative_to(ROOT)}"
+        return "build-error", f"see {shown(log)}"
     return None
 
 
@@ -279,7 +287,7 @@ def main():
         shutil.rmtree(args.out / folder, ignore_errors=True)
     args.out.mkdir(parents=True, exist_ok=True)
     tests = {(row["test"], row["seed"]): testlist[(row["test"], row["seed"])] for row in rows}
-    print(f"mutants: {len(rows)} rows, {args.jobs} jobs, logs in {args.out.relative_to(ROOT)}",
+    print(f"mutants: {len(rows)} rows, {args.jobs} jobs, logs in {shown(args.out)}",
           flush=True)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
