@@ -569,6 +569,16 @@ committed 16 cycles after it was due.
        waits, during the computation and around n_last + 48: the update
        discarded, UPDATE_COUNT, GEAR and HEALTH cleared and the next update
        computed from the reset dither state
+   * - ``loop_unit_concentration``
+     - 120 updates with J = 1024 and a BQ whose class shift h is 2, 4 or 6
+       (rms block values a of 512 to about 3,700), V placed 0 to 3 steps
+       under or 1 to 3 steps over ``sh(X, W + CONC_SHIFT + h + 2 - ex)``
+       with CONC_SHIFT 0 to 6, and the bits that the shifts drop from BQ and
+       BS at random. Small lane sums and equal active offsets keep the offset
+       test quiet, so the offset loop's REASON and steps show the verdict.
+       The test also fails unless the model agrees with the placement and
+       turns over within one step of V, and unless both verdicts occurred at
+       every h
 
 Bound checkers
 --------------

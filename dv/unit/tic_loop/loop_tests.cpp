@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <chrono>
 #include <cmath>
 #include <cstdio>
@@ -365,6 +366,111 @@ void report(Bench& bench, double seconds) {
               static_cast<unsigned long long>(t.leak));
 }
 
+// Concentration test near its threshold
+//
+// The placement follows the specification's formula on its own, and the
+// model then decides every case. V stays within kConcMargin steps of the
+// threshold, and bq within the range that keeps h.
+
+constexpr int kConcMargin = 3;
+constexpr int64_t kConcMantissaLow = int64_t{1} << 16;
+constexpr int64_t kConcMantissaHigh = int64_t{1} << 18;
+
+int64_t floor_shift(int64_t value, int shift) {
+  if (shift <= 0) return value * (int64_t{1} << -shift);
+  return value >= 0 ? value >> shift : -((-value - 1) >> shift) - 1;
+}
+
+int bit_count(uint64_t value) {
+  int count = 0;
+  for (; value != 0; value >>= 1) ++count;
+  return count;
+}
+
+uint64_t magnitude(int64_t value) { return static_cast<uint64_t>(value < 0 ? -value - 1 : value); }
+
+// sh(X, s) of the test, in the 20-bit word
+int64_t conc_threshold(const StatSums& sums, uint32_t log_windows, uint32_t conc_shift, int h) {
+  uint64_t ored = 0;
+  for (int lane = 0; lane < kLanes; ++lane) ored |= sums.power[lane] | magnitude(sums.pair[lane]);
+  const int e = std::max(0, bit_count(ored) - 14);
+  const int ex = std::max(0, e - 3);
+  const int64_t x = static_cast<int64_t>(sums.power[0] >> ex) + static_cast<int64_t>(sums.power[1] >> ex) -
+                    2 * floor_shift(sums.pair[0], ex);
+  const int shift = static_cast<int>(log_windows + conc_shift) + h + 2 - ex;
+  if (shift >= 0) return floor_shift(x, shift);
+  const int64_t word_max = (int64_t{1} << 19) - 1;
+  return std::max(-word_max - 1, std::min(word_max, floor_shift(x, std::max(shift, -40))));
+}
+
+struct ConcCase {
+  StatSums sums;
+  uint32_t conc_shift = 0;
+  int h = 0;
+  int64_t variance = 0;   // V = bq - bs^2
+  int64_t threshold = 0;  // sh(X, s)
+};
+
+// Sums with J = 1024, a BQ that takes class shift h, lane sums that keep the
+// offset test quiet and a V that lies `distance` above the threshold
+ConcCase concentration_case(Bench& bench, uint32_t log_windows, uint32_t conc_shift, int h, int distance) {
+  const double windows = std::ldexp(1.0, static_cast<int>(log_windows));
+  const double tap_power = windows * kTapLimit * kTapLimit;
+  for (int attempt = 0; attempt < 100; ++attempt) {
+    ConcCase c;
+    c.conc_shift = conc_shift;
+    c.h = h;
+    StatSums& s = c.sums;
+    s.count = kCountMax;
+    s.blocks = tic::kConcBlocksNeeded;
+    s.windows = static_cast<uint32_t>(windows);
+
+    // Variance and block mean, with at least 2^-CONC_SHIFT of the lane
+    // difference's power in the block averages
+    const int scale = h + static_cast<int>(conc_shift);
+    const double bq_start = bench.real(kConcMantissaLow, 0.8 * kConcMantissaHigh);
+    const double variance_high = std::min(bq_start, 0.8 * std::ldexp(1.0, 24 - scale));
+    const double variance_low =
+        std::min(variance_high, std::max(64.0, std::ldexp(bq_start, -static_cast<int>(conc_shift))));
+    const double variance = bench.real(variance_low, variance_high);
+    int64_t bs = static_cast<int64_t>(std::sqrt(std::max(0.0, bq_start - variance)));
+    if (bench.chance(0.5)) bs = -bs;
+    const int half = h / 2;
+    s.block_sum = (bs * (int64_t{1} << half)) * (int64_t{1} << tic::kConcLogBlocks) +
+                  static_cast<int64_t>(bench.uniform(0, (uint64_t{1} << (tic::kConcLogBlocks + half)) - 1));
+
+    // Lanes 0 and 1 carry a difference power that puts the threshold near V
+    const double difference = windows * std::ldexp(variance, scale + 2);
+    const double power = bench.real(difference / 4 * 1.1, 0.95 * tap_power);
+    for (int lane = 0; lane < kLanes; ++lane) {
+      s.power[lane] = static_cast<uint64_t>(power * (1.0 + bench.real(-0.005, 0.005)));
+    }
+    const double pair = (static_cast<double>(s.power[0]) + static_cast<double>(s.power[1]) - difference) / 2;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      s.pair[lane] = static_cast<int64_t>(lane == 0 ? pair : pair * (1.0 + bench.real(-0.005, 0.005)));
+      const int next = (lane + 1) % kLanes;
+      const auto bound = static_cast<int64_t>(
+          std::sqrt(static_cast<double>(s.power[lane]) * static_cast<double>(s.power[next])));
+      s.pair[lane] = std::max(-bound, std::min(bound, s.pair[lane]));
+    }
+    for (int64_t& sum : s.lane_sum) {
+      sum = bench.uniform_signed(-2 * int64_t{kCountMax}, 2 * int64_t{kCountMax});
+    }
+
+    // V placed against the threshold, BQ's dropped bits at random
+    c.threshold = conc_threshold(s, log_windows, conc_shift, h);
+    c.variance = c.threshold + distance;
+    const int64_t bq = c.variance + bs * bs;
+    if (c.variance < 0 || bq < kConcMantissaLow + kConcMargin || bq >= kConcMantissaHigh - kConcMargin) {
+      continue;
+    }
+    const int dropped = tic::kConcLogBlocks + h;
+    s.block_square = (static_cast<uint64_t>(bq) << dropped) + bench.uniform(0, (uint64_t{1} << dropped) - 1);
+    return c;
+  }
+  fail("no concentration case placed near the threshold");
+}
+
 void require(bool condition, const std::string& what) {
   if (!condition) fail("test did not reach its goal: " + what);
 }
@@ -628,6 +734,79 @@ void test_soft_reset(Bench& bench) {
   require(bench.tally.soft_resets >= updates / 2, "soft resets during updates");
 }
 
+// The concentration test decided within a few steps of V of its threshold,
+// with BQ's class shift at 2, 4 and 6 and CONC_SHIFT from 0 to 6
+void test_concentration(Bench& bench) {
+  static const int kShifts[] = {2, 4, 6};
+  const uint64_t updates = bench.options.number("updates", 120);
+  std::array<std::array<uint64_t, 2>, 3> decided{};
+  std::array<uint64_t, 7> conc_shifts{};
+  enter_track(bench);
+  for (uint64_t k = 0; k < updates; ++k) {
+    bench.set_next_log_windows(random_log_windows(bench));
+    const uint32_t log_windows = bench.accumulation_log_windows();
+    const int shift_index = static_cast<int>(k % 3);
+    const int h = kShifts[shift_index];
+    const uint32_t conc_shift = bench.chance(0.3) ? 2u : static_cast<uint32_t>(bench.uniform(0, 6));
+    const bool fire = (k / 3) % 2 == 1;
+    const int distance = fire ? static_cast<int>(bench.uniform(1, kConcMargin))
+                              : -static_cast<int>(bench.uniform(0, kConcMargin));
+    const ConcCase c = concentration_case(bench, log_windows, conc_shift, h, distance);
+
+    LoopConfig config = reset_config();
+    config.conc_shift = conc_shift;
+    Plan plan;
+    plan.kind = "concentration_edge";
+    plan.config = config;
+    plan.sums = c.sums;
+    plan.gap = bench.uniform(2, 64);
+    plan.new_active = true;
+    plan.active = random_active(bench);
+    const int32_t common = static_cast<int32_t>(bench.uniform_signed(-16, 16));
+    plan.active.offset.fill(common);
+
+    // The model's verdict, and that it turns over right next to this V
+    if (tic::offset_test(c.sums, plan.active.offset)) fail("the offset test fires on a concentration case");
+    const bool verdict = tic::concentration_test(c.sums, log_windows, conc_shift);
+    if (verdict != fire) {
+      fail("the model's concentration test " + std::string(verdict ? "fires" : "stays quiet") +
+           " at V = " + std::to_string(c.variance) + " against sh(X, s) = " + std::to_string(c.threshold) +
+           " (h " + std::to_string(h) + ", CONC_SHIFT " + std::to_string(conc_shift) + ", W " +
+           std::to_string(log_windows) + ")");
+    }
+    StatSums across = c.sums;
+    const uint64_t step = uint64_t{1} << (tic::kConcLogBlocks + h);
+    across.block_square = fire ? across.block_square - static_cast<uint64_t>(distance) * step
+                               : across.block_square + static_cast<uint64_t>(1 - distance) * step;
+    if (tic::concentration_test(across, log_windows, conc_shift) == verdict) {
+      fail("the model's concentration test does not turn over next to V = " + std::to_string(c.variance));
+    }
+
+    const Outcome outcome = bench.run_update(plan);
+    if (!outcome.committed) continue;
+    const uint32_t reason = outcome.result.reason[0];
+    if (reason != (verdict ? tic::kReasonOffsetTone : tic::kReasonLearned)) {
+      fail("the offset loop's expected reason is " + std::to_string(reason) + " for a concentration case");
+    }
+    ++decided[shift_index][verdict ? 1 : 0];
+    ++conc_shifts[conc_shift];
+  }
+  bench.step(8);
+
+  std::printf("concentration test: quiet/fired at h=2 %llu/%llu, h=4 %llu/%llu, h=6 %llu/%llu; "
+              "CONC_SHIFT 0..6:",
+              static_cast<unsigned long long>(decided[0][0]), static_cast<unsigned long long>(decided[0][1]),
+              static_cast<unsigned long long>(decided[1][0]), static_cast<unsigned long long>(decided[1][1]),
+              static_cast<unsigned long long>(decided[2][0]), static_cast<unsigned long long>(decided[2][1]));
+  for (const uint64_t count : conc_shifts) std::printf(" %llu", static_cast<unsigned long long>(count));
+  std::printf("\n");
+  for (int index = 0; index < 3; ++index) {
+    const std::string shift = "h=" + std::to_string(kShifts[index]);
+    require(decided[index][0] > 0, "a quiet concentration test next to its threshold at " + shift);
+    require(decided[index][1] > 0, "a firing concentration test next to its threshold at " + shift);
+  }
+  require(bench.tally.commits == updates, "every update committed");
+}
 }  // namespace
 
 const std::vector<TestEntry>& test_table() {
@@ -638,6 +817,7 @@ const std::vector<TestEntry>& test_table() {
       {"loop_unit_freeze_reasons", test_freeze_reasons},
       {"loop_unit_snapshot_wait", test_snapshot_wait},
       {"loop_unit_soft_reset", test_soft_reset},
+      {"loop_unit_concentration", test_concentration},
   };
   return table;
 }

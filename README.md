@@ -132,7 +132,7 @@ otherwise.
 | Correction path bit-exact against the reference model | 0 mismatches, 2,000,000 cycles of random coefficients | | `make test` (`random_coef`) |
 | Statistics of every accumulation bit-exact, W = 12 to 16, with receive gaps, AGC steps, valid drops, clipping bursts and resets | 0 mismatches | | `make test` (`stats_*`, `tic_stats` unit lines) |
 | Every committed coefficient and health field bit-exact over TRACK updates, top level | 0 mismatches | | `make test` (`loop_*`) |
-| Every update of the loop engine alone bit-exact in every cycle: random and extreme statistics, every freeze reason, 255 learned updates, snapshot waits and soft resets | 0 mismatches | | `make test` (`loop_unit_*` lines) |
+| Every update of the loop engine alone bit-exact in every cycle: random and extreme statistics, every freeze reason, the concentration test next to its threshold, 255 learned updates, snapshot waits and soft resets | 0 mismatches | | `make test` (`loop_unit_*` lines) |
 | Update length and commit cycle | commit in n_last + 8192, checked at the exact cycle | under about 8,000 cycles of update | `make test` (`loop_commit_cycle`, `loop_unit_*`) |
 | Monitors, starvation counter, interrupt and health fields against the model, including a power cycle through SNAPSHOT and RESTORE | 0 mismatches | | `make test` (`monitor_*`, `starve`, `irq_same_cycle`, `power_cycle`) |
 | Convergence on the RTL from range-edge mismatch, image spurs after 40 updates by FFT, -1 dBFS tones 0.02 to 0.40 fs (mismatch seed 7) | -80.2 (5·fs/32) to -53.4 dBFS (0.25 fs + 0.6 %); the tones near 3·fs/32 and 5·fs/32 meet the target, eight tones miss it | -72 dBFS | `make sweep` (the eight listed) |
@@ -147,7 +147,7 @@ otherwise.
 | Image and offset spurs with ideal coefficients, -6 dBFS noise | -101.4 and -106.6 dBFS (residual fit) | -82 and -95 dBFS | `make test` (oracle) |
 | Image spurs with every lane at the range edge, ideal coefficients | -82.4 (alternating, 0.38 fs), -81.4 (alternating, 0.40 fs), -78.7 dBFS (pairs, 0.40 fs) | path share -82 dBFS | `make test` (oracle, two listed known issues) |
 | Formal proofs: bank commit and active copy, frozen coefficients at the bank, APB completer, register writes and holds, interrupt registers, bounded APB wait, sequencer mode changes and exclusions, capture schedule | 7 of 7 property sets proved (k-induction at depth 4 to 6, or pdr), every cover reached | | `make formal` |
-| Planted faults | 49 rows: 44 killed (M83 on the loop unit bench), 3 proved equivalent by miters that the runner runs (M43, M62, M65), 1 waived as equivalent (M13), 1 listed survivor (M87); the full run of the table gave 43 killed before M83 moved to the unit bench, and M83 and M87 were then run alone with the same target | at most 2 waived | `make mutants` |
+| Planted faults | 49 rows: 45 killed (M83 and M87 on the loop unit bench), 3 proved equivalent by miters that the runner runs (M43, M62, M65), 1 waived as equivalent (M13), no survivor; the full run of the table gave 43 killed before M83 and M87 moved to the unit bench, and each of them was then run alone by the same runner | at most 2 waived | `make mutants` |
 | Cells, whole block | 45,990, only the arithmetic bit cells, rows and trees kept | under 40,000 | `make synth` |
 | Worst setup slack at the slow corner | +251.8 ps (+336.4 ps register to register) | 0 | `make synth` |
 | Cells, correction path and bank | 23,852 (lane 6,368, differentiator 9,760, skew product 7,152, input 572) and 4,171, together 28,023 | 30,000 together | `make synth KEEP_UNITS=1` |
@@ -283,7 +283,6 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | DC_SHIFT values above 10 are reserved. | The 15-bit mantissas resolve SP - SR only to about 2^-14 of SP, so a larger shift no longer guarantees a usable skew normaliser. The arithmetic stays bit-exactly specified, and the unit bench draws DC_SHIFT up to 24 against the model. |
 | More than six snapshot walks inside one slot of an update delay the later phases and the commit, which the C++ model does not follow. | The tests phase has 325 cycles to spare and every walk holds the bank port for 48 (*Pecos-TIADC interface specification*, Loop update timing). No test starts that many walks in one update. |
 | Two properties of the loop engine are checked in simulation only, not proved: a frozen loop writes back its active values, and a vector learned without a clamped lane sums to zero. | The word-serial update runs for 8,144 cycles through a program of 278 steps, beyond a bounded proof in the time of `make formal`. The proof of the full-width engine's step pipeline went with that engine. The proof of frozen coefficients at the bank (set `frozen`) assumes the first; the bound checker asserts both at every commit in every test. |
-| Mutant M87 survives every test tried. | It corrupts the concentration test's class shift of BQ, which is non-zero only for block averages of s0 - s1 above about 700 half-LSB; no test yet decides the concentration test near its threshold with block sums that large. Listed in `dv/tests/known_issues.txt`; it needs a directed unit-bench case or a proof. |
 | The lane-mean assertion on committed gains and skews covers only loops that learned without a clamped lane. | After a clamp that follows the zero-sum step the lane mean may legitimately leave ±16 LSB, as the calibration algorithm allows. |
 | The area savings depend on the flow keeping the arithmetic leaf modules. | The kept full-adder, majority, compressor, Booth row and tree modules are mapped one by one; flattened, the flow's final mapping would rebuild the chains as fast adders. |
 | `make synth TOP=<unit>` works only for `tic_top` and for units with flat ports. | slang refuses a top module with interface ports. Unit counts come from the `KEEP_UNITS=1` run of `tic_top`. |
