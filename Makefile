@@ -20,7 +20,9 @@ CHECKERS_SRC := $(call f_sources,$(CHECKERS_F))
 
 TB_CPP := $(wildcard dv/tb/*.cpp)
 MODEL_CPP := $(filter-out dv/model/tic_model_selftest.cpp,$(wildcard dv/model/*.cpp))
-CPP_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h sw/*.h)
+COMMON_CPP := $(wildcard dv/common/*.cpp)
+COMMON_HEADERS := $(wildcard dv/common/*.h)
+CPP_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h sw/*.h) $(COMMON_HEADERS)
 
 .PHONY: all lint lint-synth lint-sim elab formal tb selftest unit test sweep synth pnr gls study clean
 
@@ -88,15 +90,16 @@ SELFTEST_BIN := $(BUILD)/selftest/tic_model_selftest
 tb: $(TB_BIN)
 selftest: $(SELFTEST_BIN)
 
-$(TB_BIN): $(RTL_F) $(RTL_SRC) $(CHECKERS_F) $(CHECKERS_SRC) $(TB_CPP) $(MODEL_CPP) $(CPP_HEADERS) lint/verilator.vlt \
+$(TB_BIN): $(RTL_F) $(RTL_SRC) $(CHECKERS_F) $(CHECKERS_SRC) $(TB_CPP) $(MODEL_CPP) $(COMMON_CPP) $(CPP_HEADERS) \
+  lint/verilator.vlt \
   $(filter %.vlt,$(COVERAGE_FLAGS))
 	@test -n "$(TB_CPP)" || { echo "tb: no harness sources in dv/tb"; exit 1; }
 	@mkdir -p $(TB_DIR)
 	verilator --cc --exe --build --assert -Wall --x-assign unique --x-initial unique \
 	  --quiet -j $(JOBS) --Mdir $(TB_DIR) --top-module tic_top \
-	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/common -I$(CURDIR)/sw" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
-	  $(COVERAGE_FLAGS) lint/verilator.vlt -f $(RTL_F) -f $(CHECKERS_F) $(abspath $(TB_CPP) $(MODEL_CPP))
+	  $(COVERAGE_FLAGS) lint/verilator.vlt -f $(RTL_F) -f $(CHECKERS_F) $(abspath $(TB_CPP) $(MODEL_CPP) $(COMMON_CPP))
 
 $(SELFTEST_BIN): dv/model/tic_model_selftest.cpp $(MODEL_CPP) $(wildcard dv/model/*.h sw/*.h)
 	@mkdir -p $(@D)
@@ -111,14 +114,15 @@ STATS_UNIT_CPP := $(wildcard $(STATS_UNIT)/*.cpp)
 STATS_UNIT_LIST := $(STATS_UNIT)/testlist.txt
 
 $(STATS_UNIT_BIN): $(RTL_F) $(RTL_SRC) $(CHECKERS_F) $(CHECKERS_SRC) $(STATS_UNIT)/tic_stats_unit.sv \
-  $(STATS_UNIT_CPP) $(wildcard $(STATS_UNIT)/*.h) lint/verilator.vlt $(filter %.vlt,$(COVERAGE_FLAGS))
+  $(STATS_UNIT_CPP) $(wildcard $(STATS_UNIT)/*.h) $(COMMON_CPP) $(COMMON_HEADERS) lint/verilator.vlt \
+  $(filter %.vlt,$(COVERAGE_FLAGS))
 	@mkdir -p $(STATS_UNIT_DIR)
 	verilator --cc --exe --build --assert -Wall --x-assign unique --x-initial unique \
 	  --quiet -j $(JOBS) --Mdir $(STATS_UNIT_DIR) --top-module tic_stats_unit \
-	  -CFLAGS "-std=c++17 -I$(CURDIR)/$(STATS_UNIT)" \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/$(STATS_UNIT) -I$(CURDIR)/dv/common" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
 	  $(COVERAGE_FLAGS) lint/verilator.vlt -f $(RTL_F) -f $(CHECKERS_F) $(STATS_UNIT)/tic_stats_unit.sv \
-	  $(abspath $(STATS_UNIT_CPP))
+	  $(abspath $(STATS_UNIT_CPP) $(COMMON_CPP))
 
 # Unit bench of the loop engine, built with the checkers bound and the
 # reference model linked in
@@ -130,15 +134,15 @@ LOOP_UNIT_CPP := $(wildcard $(LOOP_UNIT)/*.cpp)
 LOOP_UNIT_LIST := $(LOOP_UNIT)/testlist.txt
 
 $(LOOP_UNIT_BIN): $(RTL_F) $(RTL_SRC) $(CHECKERS_F) $(CHECKERS_SRC) $(LOOP_UNIT)/tic_loop_unit.sv \
-  $(LOOP_UNIT_CPP) $(wildcard $(LOOP_UNIT)/*.h) $(MODEL_CPP) $(CPP_HEADERS) lint/verilator.vlt \
+  $(LOOP_UNIT_CPP) $(wildcard $(LOOP_UNIT)/*.h) $(MODEL_CPP) $(COMMON_CPP) $(CPP_HEADERS) lint/verilator.vlt \
   $(filter %.vlt,$(COVERAGE_FLAGS))
 	@mkdir -p $(LOOP_UNIT_DIR)
 	verilator --cc --exe --build --assert -Wall --x-assign unique --x-initial unique \
 	  --quiet -j $(JOBS) --Mdir $(LOOP_UNIT_DIR) --top-module tic_loop_unit \
-	  -CFLAGS "-std=c++17 -I$(CURDIR)/$(LOOP_UNIT) -I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
+	  -CFLAGS "-std=c++17 -I$(CURDIR)/$(LOOP_UNIT) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/common -I$(CURDIR)/sw" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2" \
 	  $(COVERAGE_FLAGS) lint/verilator.vlt -f $(RTL_F) -f $(CHECKERS_F) $(LOOP_UNIT)/tic_loop_unit.sv \
-	  $(abspath $(LOOP_UNIT_CPP) $(MODEL_CPP))
+	  $(abspath $(LOOP_UNIT_CPP) $(MODEL_CPP) $(COMMON_CPP))
 
 # Tests
 #

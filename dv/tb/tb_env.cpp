@@ -27,55 +27,15 @@ constexpr int kWalkCycles = 48;
 constexpr int kWalkEarliest = 1;
 constexpr int kWalkLatest = 4;
 
-template <typename Wide>
-void put_field(Wide& wide, unsigned lsb, unsigned width, uint32_t value) {
-  for (unsigned bit = 0; bit < width; ++bit) {
-    const unsigned position = lsb + bit;
-    uint32_t& word = wide[position / 32];
-    const uint32_t mask = 1u << (position % 32);
-    word = ((value >> bit) & 1u) ? (word | mask) : (word & ~mask);
-  }
-}
-
-template <typename Wide>
-uint32_t get_field(const Wide& wide, unsigned lsb, unsigned width) {
-  uint32_t value = 0;
-  for (unsigned bit = 0; bit < width; ++bit) {
-    const unsigned position = lsb + bit;
-    value |= ((wide[position / 32] >> (position % 32)) & 1u) << bit;
-  }
-  return value;
-}
+using testbench::get_field;
+using testbench::put_field;
 
 }  // namespace
-
-void fail(const std::string& message) { throw TestFailure(message); }
 
 std::string hex(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%08x", value);
   return text;
-}
-
-bool Options::has(const std::string& key) const { return plusargs.count(key) != 0; }
-
-std::string Options::text(const std::string& key) const {
-  const auto found = plusargs.find(key);
-  if (found == plusargs.end()) fail("plusarg +" + key + "=<value> is required");
-  return found->second;
-}
-
-uint64_t Options::number(const std::string& key, uint64_t fallback) const {
-  const auto found = plusargs.find(key);
-  if (found == plusargs.end()) return fallback;
-  try {
-    size_t used = 0;
-    const uint64_t value = std::stoull(found->second, &used, 0);
-    if (used != found->second.size()) throw std::invalid_argument(key);
-    return value;
-  } catch (const std::exception&) {
-    fail("plusarg +" + key + " is not a number: " + found->second);
-  }
 }
 
 Env::Env(const Options& options_in)

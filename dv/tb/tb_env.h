@@ -4,13 +4,12 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
-#include <map>
 #include <memory>
 #include <random>
-#include <stdexcept>
 #include <string>
 #include <vector>
 
+#include "bench_common.h"
 #include "tb_ref.h"
 #include "tic_model.h"
 
@@ -19,25 +18,11 @@ class VerilatedContext;
 
 namespace tb {
 
-class TestFailure : public std::runtime_error {
- public:
-  using std::runtime_error::runtime_error;
-};
+using testbench::Options;
+using testbench::TestFailure;
+using testbench::fail;
 
-[[noreturn]] void fail(const std::string& message);
 std::string hex(uint32_t value);
-
-struct Options {
-  std::string test;
-  uint64_t seed = 1;
-  std::map<std::string, std::string> plusargs;
-  int argc = 0;
-  char** argv = nullptr;
-
-  bool has(const std::string& key) const;
-  std::string text(const std::string& key) const;
-  uint64_t number(const std::string& key, uint64_t fallback) const;
-};
 
 struct Cycle {
   uint64_t number = 0;

@@ -1,8 +1,4 @@
-#include <cstdio>
-#include <cstring>
-#include <exception>
 #include <memory>
-#include <string>
 
 #include "tb_bench.h"
 
@@ -61,45 +57,9 @@ const std::vector<TestEntry>& test_table() {
 
 }  // namespace tb
 
-namespace {
-
-tb::Options parse(int argc, char** argv) {
-  tb::Options options;
-  for (int i = 1; i < argc; ++i) {
-    const char* arg = argv[i];
-    if (arg[0] != '+' || std::strncmp(arg, "+verilator+", 11) == 0) continue;
-    const std::string text(arg + 1);
-    const size_t equals = text.find('=');
-    if (equals == std::string::npos) {
-      options.plusargs[text] = "";
-    } else {
-      options.plusargs[text.substr(0, equals)] = text.substr(equals + 1);
-    }
-  }
-  if (options.has("test")) options.test = options.plusargs["test"];
-  return options;
-}
-
-}  // namespace
-
 int main(int argc, char** argv) {
-  std::string name = "unknown";
-  std::string seed = "?";
-  try {
-    tb::Options options = parse(argc, argv);
-    options.argc = argc;
-    options.argv = argv;
-    name = options.test.empty() ? name : options.test;
-    options.seed = options.number("seed", 1);
-    seed = std::to_string(options.seed);
-    if (options.test.empty()) tb::fail("plusarg +test=<name> is required");
-
-    tb::TestFunction run = nullptr;
-    for (const tb::TestEntry& entry : tb::test_table()) {
-      if (options.test == entry.name) run = entry.run;
-    }
-    if (!run) tb::fail("no such test");
-
+  return testbench::run_main(argc, argv, [](const tb::Options& options) {
+    const tb::TestFunction run = testbench::find_test(tb::test_table(), options.test);
     auto bench = std::make_unique<tb::Bench>(options);
     bench->env.set_limit(options.number("limit", 20'000'000));
 
@@ -109,14 +69,5 @@ int main(int argc, char** argv) {
     bench->env.step(2 * tb::kLatency);
     if (bench->env.compared_cycles() == 0) tb::fail("no cycle was compared with the model");
     bench->env.finish();
-    bench.reset();
-
-    std::printf("PASS %s seed=%s\n", name.c_str(), seed.c_str());
-    std::fflush(stdout);
-    return 0;
-  } catch (const std::exception& error) {
-    std::printf("FAIL %s seed=%s: %s\n", name.c_str(), seed.c_str(), error.what());
-    std::fflush(stdout);
-    return 1;
-  }
+  });
 }

@@ -8,10 +8,10 @@
 #include <map>
 #include <memory>
 #include <random>
-#include <stdexcept>
 #include <string>
 #include <vector>
 
+#include "bench_common.h"
 #include "tic_arith.h"
 #include "tic_loop_model.h"
 
@@ -68,27 +68,12 @@ constexpr int kCoefBusBits = 13;
 constexpr int kHealthBits = 32;
 constexpr int kGearBits = 5;
 
-class TestFailure : public std::runtime_error {
- public:
-  using std::runtime_error::runtime_error;
-};
-
-[[noreturn]] void fail(const std::string& message);
-std::string hex(uint64_t value);
-uint64_t mask(int bits);
-int64_t sign_extend(uint64_t value, int bits);
-
-struct Options {
-  std::string test;
-  uint64_t seed = 1;
-  std::map<std::string, std::string> plusargs;
-  int argc = 0;
-  char** argv = nullptr;
-
-  bool has(const std::string& key) const { return plusargs.count(key) != 0; }
-  std::string text(const std::string& key) const;
-  uint64_t number(const std::string& key, uint64_t fallback) const;
-};
+using testbench::Options;
+using testbench::TestFailure;
+using testbench::fail;
+using testbench::hex;
+using testbench::mask;
+using testbench::sign_extend;
 
 // Configuration as driven, the engine's fields and the rest
 struct Config {

@@ -2,7 +2,6 @@
 #include <chrono>
 #include <cmath>
 #include <cstdio>
-#include <cstring>
 #include <memory>
 
 #include "loop_bench.h"
@@ -826,69 +825,23 @@ void print_report(Bench& bench, double seconds) { report(bench, seconds); }
 
 }  // namespace loopunit
 
-namespace {
-
-loopunit::Options parse(int argc, char** argv) {
-  loopunit::Options options;
-  for (int i = 1; i < argc; ++i) {
-    const char* arg = argv[i];
-    if (arg[0] != '+' || std::strncmp(arg, "+verilator+", 11) == 0) continue;
-    const std::string text(arg + 1);
-    const size_t equals = text.find('=');
-    if (equals == std::string::npos) {
-      options.plusargs[text] = "";
-    } else {
-      options.plusargs[text.substr(0, equals)] = text.substr(equals + 1);
-    }
-  }
-  options.test = options.text("test");
-  return options;
-}
-
-}  // namespace
-
 int main(int argc, char** argv) {
-  std::string name = "unknown";
-  std::string seed = "?";
   std::unique_ptr<loopunit::Bench> bench;
   const auto began = std::chrono::steady_clock::now();
   auto seconds = [&began] {
     return std::chrono::duration<double>(std::chrono::steady_clock::now() - began).count();
   };
-  try {
-    loopunit::Options options = parse(argc, argv);
-    options.argc = argc;
-    options.argv = argv;
-    name = options.test.empty() ? name : options.test;
-    options.seed = options.number("seed", 1);
-    seed = std::to_string(options.seed);
-    if (options.test.empty()) loopunit::fail("plusarg +test=<name> is required");
-
-    loopunit::TestFunction run = nullptr;
-    for (const loopunit::TestEntry& entry : loopunit::test_table()) {
-      if (options.test == entry.name) run = entry.run;
-    }
-    if (!run) loopunit::fail("no such test");
-
-    bench = std::make_unique<loopunit::Bench>(options);
-    bench->reset(bench->uniform(8, 16));
-    run(*bench);
-    bench->finish();
-    loopunit::print_report(*bench, seconds());
-    std::printf("PASS %s seed=%s\n", name.c_str(), seed.c_str());
-    std::fflush(stdout);
-    return 0;
-  } catch (const std::exception& error) {
-    // The detail first, so the headline closes the log
-    std::string headline = error.what();
-    const size_t end = headline.find('\n');
-    if (end != std::string::npos) {
-      std::printf("%s\n", headline.substr(end + 1).c_str());
-      headline.resize(end);
-    }
-    if (bench) loopunit::print_report(*bench, seconds());
-    std::printf("FAIL %s seed=%s: %s\n", name.c_str(), seed.c_str(), headline.c_str());
-    std::fflush(stdout);
-    return 1;
-  }
+  return testbench::run_main(
+      argc, argv,
+      [&](const loopunit::Options& options) {
+        const loopunit::TestFunction run = testbench::find_test(loopunit::test_table(), options.test);
+        bench = std::make_unique<loopunit::Bench>(options);
+        bench->reset(bench->uniform(8, 16));
+        run(*bench);
+        bench->finish();
+        loopunit::print_report(*bench, seconds());
+      },
+      [&] {
+        if (bench) loopunit::print_report(*bench, seconds());
+      });
 }

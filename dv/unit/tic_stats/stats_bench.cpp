@@ -14,6 +14,9 @@ namespace stats {
 
 namespace {
 
+using testbench::get_field;
+using testbench::put_field;
+
 constexpr int kRamBits = kPowerBits + kPairBits;
 
 // A read of a RAM word may wait for the port, but not through this many
@@ -22,35 +25,6 @@ constexpr uint64_t kQuietLimit = 8;
 
 // Flop registers may be taken up to this many cycles before the request
 constexpr uint64_t kFlopLead = 3;
-
-template <typename Wide>
-void put_field(Wide& wide, unsigned lsb, unsigned width, uint64_t value) {
-  for (unsigned done = 0; done < width;) {
-    const unsigned bit = lsb + done;
-    const unsigned offset = bit % 32;
-    const unsigned take = std::min(32 - offset, width - done);
-    const uint32_t field = take == 32 ? 0xFFFFFFFFu : ((1u << take) - 1u);
-    const uint32_t part = static_cast<uint32_t>(value >> done) & field;
-    uint32_t& word = wide[bit / 32];
-    word = (word & ~(field << offset)) | (part << offset);
-    done += take;
-  }
-}
-
-template <typename Wide>
-uint64_t get_field(const Wide& wide, unsigned lsb, unsigned width) {
-  uint64_t value = 0;
-  for (unsigned done = 0; done < width;) {
-    const unsigned bit = lsb + done;
-    const unsigned offset = bit % 32;
-    const unsigned take = std::min(32 - offset, width - done);
-    const uint32_t field = take == 32 ? 0xFFFFFFFFu : ((1u << take) - 1u);
-    const uint64_t part = (wide[bit / 32] >> offset) & field;
-    value |= part << done;
-    done += take;
-  }
-  return value;
-}
 
 LaneStat products(const Samples& v, int lane) {
   LaneStat stat;
@@ -75,40 +49,6 @@ std::string index_name(unsigned index) {
 }
 
 }  // namespace
-
-void fail(const std::string& message) { throw TestFailure(message); }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llX", static_cast<unsigned long long>(value));
-  return text;
-}
-
-uint64_t mask(int bits) { return bits >= 64 ? UINT64_MAX : (uint64_t{1} << bits) - 1; }
-
-int64_t sign_extend(uint64_t value, int bits) {
-  const uint64_t field = value & mask(bits);
-  const uint64_t sign = uint64_t{1} << (bits - 1);
-  return static_cast<int64_t>((field ^ sign) - sign);
-}
-
-std::string Options::text(const std::string& key) const {
-  const auto found = plusargs.find(key);
-  return found == plusargs.end() ? std::string() : found->second;
-}
-
-uint64_t Options::number(const std::string& key, uint64_t fallback) const {
-  const auto found = plusargs.find(key);
-  if (found == plusargs.end()) return fallback;
-  try {
-    size_t used = 0;
-    const uint64_t value = std::stoull(found->second, &used, 0);
-    if (used != found->second.size()) throw std::invalid_argument(key);
-    return value;
-  } catch (const std::exception&) {
-    fail("plusarg +" + key + " is not a number: " + found->second);
-  }
-}
 
 uint32_t LaneStat::word(unsigned part) const {
   switch (part) {

@@ -4,12 +4,12 @@
 #include <array>
 #include <cstdint>
 #include <deque>
-#include <map>
 #include <memory>
 #include <random>
-#include <stdexcept>
 #include <string>
 #include <vector>
+
+#include "bench_common.h"
 
 class Vtic_stats_unit;
 class VerilatedContext;
@@ -50,28 +50,12 @@ constexpr unsigned kIndexLast = kIndexConcSquareHigh;
 
 constexpr uint64_t kNever = UINT64_MAX;
 
-class TestFailure : public std::runtime_error {
- public:
-  using std::runtime_error::runtime_error;
-};
-
-[[noreturn]] void fail(const std::string& message);
-std::string hex(uint64_t value);
-
-uint64_t mask(int bits);
-int64_t sign_extend(uint64_t value, int bits);
-
-struct Options {
-  std::string test;
-  uint64_t seed = 1;
-  std::map<std::string, std::string> plusargs;
-  int argc = 0;
-  char** argv = nullptr;
-
-  bool has(const std::string& key) const { return plusargs.count(key) != 0; }
-  std::string text(const std::string& key) const;
-  uint64_t number(const std::string& key, uint64_t fallback) const;
-};
+using testbench::Options;
+using testbench::TestFailure;
+using testbench::fail;
+using testbench::hex;
+using testbench::mask;
+using testbench::sign_extend;
 
 // One lane RAM word: P unsigned, R held sign-extended
 struct LaneStat {

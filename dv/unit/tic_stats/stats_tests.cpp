@@ -1,7 +1,5 @@
 #include <cstdio>
-#include <cstring>
 #include <iterator>
-#include <exception>
 #include <memory>
 #include <string>
 
@@ -418,45 +416,9 @@ const std::vector<TestEntry>& test_table() {
 
 }  // namespace stats
 
-namespace {
-
-stats::Options parse(int argc, char** argv) {
-  stats::Options options;
-  for (int i = 1; i < argc; ++i) {
-    const char* arg = argv[i];
-    if (arg[0] != '+' || std::strncmp(arg, "+verilator+", 11) == 0) continue;
-    const std::string text(arg + 1);
-    const size_t equals = text.find('=');
-    if (equals == std::string::npos) {
-      options.plusargs[text] = "";
-    } else {
-      options.plusargs[text.substr(0, equals)] = text.substr(equals + 1);
-    }
-  }
-  options.test = options.text("test");
-  return options;
-}
-
-}  // namespace
-
 int main(int argc, char** argv) {
-  std::string name = "unknown";
-  std::string seed = "?";
-  try {
-    stats::Options options = parse(argc, argv);
-    options.argc = argc;
-    options.argv = argv;
-    name = options.test.empty() ? name : options.test;
-    options.seed = options.number("seed", 1);
-    seed = std::to_string(options.seed);
-    if (options.test.empty()) stats::fail("plusarg +test=<name> is required");
-
-    stats::TestFunction run = nullptr;
-    for (const stats::TestEntry& entry : stats::test_table()) {
-      if (options.test == entry.name) run = entry.run;
-    }
-    if (!run) stats::fail("no such test");
-
+  return testbench::run_main(argc, argv, [](const stats::Options& options) {
+    const stats::TestFunction run = testbench::find_test(stats::test_table(), options.test);
     auto bench = std::make_unique<stats::Bench>(options);
     bench->reset(bench->uniform(8, 16));
     run(*bench);
@@ -470,12 +432,5 @@ int main(int argc, char** argv) {
                 static_cast<unsigned long long>(bench->reads_older_state()),
                 static_cast<unsigned long long>(bench->loop_reads_checked()),
                 static_cast<unsigned long long>(bench->products_checked()));
-    std::printf("PASS %s seed=%s\n", name.c_str(), seed.c_str());
-    std::fflush(stdout);
-    return 0;
-  } catch (const std::exception& error) {
-    std::printf("FAIL %s seed=%s: %s\n", name.c_str(), seed.c_str(), error.what());
-    std::fflush(stdout);
-    return 1;
-  }
+  });
 }

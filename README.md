@@ -84,7 +84,8 @@ coefficients from them.
 | `doc/` | Interface specification, calibration algorithm, design description, test plan, design review |
 | `dv/model/` | C++ reference model |
 | `dv/tb/` | Verilator C++ harness and top-level tests; `dv/tests/testlist.txt` and the known-issues list `dv/tests/known_issues.txt` |
-| `dv/unit/` | Unit testbench of the statistics engine |
+| `dv/unit/` | Unit testbenches of the statistics engine and of the loop engine |
+| `dv/common/` | Plusarg reader, failure handling and port-field helpers that the harness and both unit testbenches share |
 | `dv/checkers/` | Bound assertion checkers |
 | `dv/formal/` | Formal property sets: harnesses, flat-port wrappers, SymbiYosys scripts and their runner |
 | `dv/pymodel/` | Double-precision converter model, spur measurement, oracle spur tests |
