@@ -17,14 +17,19 @@ DIFF_TAPS = np.array([247, -111, 62, -36, 20, -10, 4, -1], dtype=np.int64)
 TAP_LIMIT = 4095
 OFFSET_RANGE = (-4096, 4095)
 GAIN_RANGE = (-2048, 2047)
-SKEW_RANGE = (-2048, 2047)
+SKEW_RANGE = (-1510, 1510)           # 1 ps of the lane mean
 RANGES = (OFFSET_RANGE, GAIN_RANGE, SKEW_RANGE)
 MEAN_WORDS_MAX = 1 << 18
 BLOCK_WORDS = 64
 BLOCKS_MAX = 1 << 10
 ERROR_LIMIT = 1 << 23
 OFFSET_TEST_LIMIT = 40 * 64          # 40 LSB in offset LSBs
-COMMIT_DELAY = 520                   # last window word to the loop commit
+# Last window word to the loop commit: the word-serial engine commits in
+# n_last + 8192 and the full-width engine before it in n_last + 1024. The
+# next accumulation's first candidate follows two words after the commit, so
+# the delay decides the window phases of every later update.
+COMMIT_DELAY = 8192
+FULL_WIDTH_COMMIT_DELAY = 1024
 
 # Reason codes
 LEARNED, DISABLED, MODE, LOW_POWER, CLIPPING, OFFSET_TONE, SPREAD, NYQUIST, NEAR_DC = range(9)
@@ -104,6 +109,7 @@ class Config:
     dither: bool = True              # False: steps rounded towards minus infinity
     dither_seed: int = DITHER_SEED
     arith: str = "wide"              # wide: full-width sums; word: 15-bit mantissas, 20-bit words
+    commit_delay: int = COMMIT_DELAY
 
 
 # Stimulus
@@ -228,7 +234,7 @@ def build_case(case: Case, cfg: Config, start: int = 1024):
     for update in range(case.updates):
         data, window_index = build_update(case, cfg, update, start, window_index)
         updates.append(data)
-        start = data.end - 1 + COMMIT_DELAY + 2
+        start = data.end - 1 + cfg.commit_delay + 2
     return updates
 
 
@@ -419,10 +425,20 @@ class Calibrator:
         self.dither = cfg.dither_seed
         self.log = []
 
+    def gear_count(self, loop: int) -> int:
+        """Gear k of the loop: one more every GEAR_UPDATES learned updates up to the final shift."""
+        step = self.cfg.steps[loop]
+        learned = self.loops[loop].gear if self.cfg.gear_per_loop else self.update_count
+        return min(learned // max(step.gear_updates, 1), max(step.shift_final - step.shift_start, 0))
+
     def shift(self, loop: int) -> int:
         step = self.cfg.steps[loop]
-        gear = self.loops[loop].gear if self.cfg.gear_per_loop else self.update_count
-        return min(step.shift_start + gear // max(step.gear_updates, 1), step.shift_final)
+        return min(step.shift_start + self.gear_count(loop), step.shift_final)
+
+    def step_limit(self, loop: int) -> int:
+        """STEP_MAX, halved with every gear for the skew loop."""
+        step_max = self.cfg.steps[loop].step_max
+        return step_max >> self.gear_count(loop) if loop == 2 else step_max
 
     def run_update(self, data: UpdateData):
         cfg = self.cfg
@@ -504,6 +520,7 @@ class Calibrator:
                 continue
             step_cfg = cfg.steps[loop]
             shift = self.shift(loop)
+            limit = self.step_limit(loop)
             raw = []
             for lane in range(LANES):
                 s = min(max(errors[loop][lane], -ERROR_LIMIT), ERROR_LIMIT - 1)
@@ -511,7 +528,7 @@ class Calibrator:
                     self.dither = dither_next(self.dither)
                     s += asr(self.dither, 16 - shift)
                 s >>= shift
-                s = min(max(s, -step_cfg.step_max), step_cfg.step_max)
+                s = min(max(s, -limit), limit)
                 if step_cfg.leak_shift:
                     s -= vectors[loop][lane] >> step_cfg.leak_shift
                 raw.append(s)
