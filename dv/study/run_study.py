@@ -31,10 +31,26 @@ class Constant(cv.Signal):
         return np.full((n_words, tl.LANES), self.value)
 
 
+# With --sweep-seed every tone is the sweep's: on the bin of its record of
+# 2^20 samples, with the phase and the mismatch that the seed draws there.
+# --bin-offset then moves it by whole odd bins, which keeps the case and
+# draws new window phases.
+SWEEP_RECORD_SAMPLES = 1 << 20
+sweep_seed = None
+bin_offset = 0
+
+
 def tone_case(name, freq, level=-1.0, phase=0.4, detune=True, **extra):
     freq = freq + DETUNE if detune else freq
+    seed = MISMATCH_SEED
+    if sweep_seed is not None:
+        n = SWEEP_RECORD_SAMPLES
+        freq = cv.coherent_frequency(freq, n) if detune else round(freq * n) / n
+        freq += 2 * bin_offset / n
+        phase = float(np.random.default_rng(sweep_seed).uniform(0.0, 2.0 * np.pi))
+        seed = sweep_seed
     signal = cv.tone(freq, level, phase)
-    return tl.Case(name, lambda update: signal, cv.range_edge_mismatch(MISMATCH_SEED), freq,
+    return tl.Case(name, lambda update: signal, cv.range_edge_mismatch(seed), freq,
                    level, **extra)
 
 
@@ -308,12 +324,22 @@ def run_case(job):
     case = build_case_by_name(case_name)
     started = time.time()
     base = tl.Config(log_windows=case.log_windows or 12)
-    updates = tl.build_case(case, base)
+
+    # The commit cycle decides where every later accumulation starts, so each
+    # commit delay gets its own windows
+    built_for = {}
+
+    def updates_for(cfg):
+        if cfg.commit_delay not in built_for:
+            built_for[cfg.commit_delay] = tl.build_case(case, replace(base, commit_delay=cfg.commit_delay))
+        return built_for[cfg.commit_delay]
+
+    updates = updates_for(base)
     built = time.time() - started
     results = {}
     for label, cfg in configs:
         cfg = replace(cfg, log_windows=base.log_windows)
-        cal, rows = tl.run(case, cfg, updates)
+        cal, rows = tl.run(case, cfg, updates_for(cfg))
         entry = summarise(rows)
         entry["gear"] = [s.gear for s in cal.loops]
         entry["health"] = [dict(converged=s.converged, diverged=s.diverged, clamped=s.clamped,
@@ -349,9 +375,11 @@ def jobs(chosen: tl.Config, arith: str = "old"):
     word = replace(chosen, arith="word")
     if arith == "both":
         # A second dither seed on the old arithmetic shows how far a figure
-        # moves with the noise of the loop alone
-        configs = [("old", chosen), ("new", word), ("seed", replace(chosen, dither_seed=0x1234))]
-        return [(name, "main", configs, False, False) for name in main]
+        # moves with the noise of the loop alone, and the old arithmetic with
+        # the full-width engine's commit cycle is that engine as the sweep ran it
+        configs = [("old", chosen), ("new", word), ("seed", replace(chosen, dither_seed=0x1234)),
+                   ("engine", replace(chosen, commit_delay=tl.FULL_WIDTH_COMMIT_DELAY))]
+        return [(name, "main", configs, False, False) for name in main + ["skew step"]]
 
     # The candidates keep the wide arithmetic, the chosen algorithm takes the one asked for
     final = word if arith == "new" else chosen
@@ -519,12 +547,15 @@ def write_comparison(results, path):
                 old = pick(entries["old"], key)
                 new = pick(entries["new"], key)
                 seed = pick(entries["seed"], key)
-                cells += [fmt(old), fmt(new), f"{new - old:+.1f}", f"{seed - old:+.1f}"]
+                engine = pick(entries["engine"], key)
+                cells += [fmt(old), fmt(new), f"{new - old:+.1f}", f"{seed - old:+.1f}",
+                          fmt(engine)]
                 worst = max(worst, new - old)
             rows.append(cells)
         out += list_table(f"Old and new update arithmetic, {title} (dBFS)",
                           ["Case", "Image, old", "Image, new", "Difference", "Second seed",
-                           "Offset, old", "Offset, new", "Difference", "Second seed"], rows)
+                           "Image, full-width engine", "Offset, old", "Offset, new",
+                           "Difference", "Second seed", "Offset, full-width engine"], rows)
     with open(path, "w") as handle:
         handle.write("\n".join(out) + "\n")
     return out, worst
@@ -538,9 +569,17 @@ def main():
     parser.add_argument("--arith", choices=("old", "new", "both"), default="old",
                         help="update arithmetic of the chosen algorithm: the full-width form, "
                         "the word-serial form, or both side by side on the main cases")
+    parser.add_argument("--sweep-seed", type=int,
+                        help="tones as the sweep plays them: on its record's bin, with the tone "
+                        "phase and range-edge mismatch of this seed")
+    parser.add_argument("--bin-offset", type=int, default=0,
+                        help="with --sweep-seed, move every tone by this many odd record bins")
     parser.add_argument("--tables", action="store_true",
                         help="only rewrite the tables from an earlier results.json")
     args = parser.parse_args()
+    global sweep_seed, bin_offset
+    sweep_seed = args.sweep_seed
+    bin_offset = args.bin_offset
     os.makedirs(args.out, exist_ok=True)
     if args.tables:
         with open(os.path.join(args.out, "results.json")) as handle:
