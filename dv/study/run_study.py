@@ -436,6 +436,10 @@ def write_report(results, path):
             reasons = entry["reasons"][-1]
             fft = entry.get("fft")
             extra = f" fft {fmt(fft['image_dbfs'])}/{fmt(fft['offset_dbfs'])}" if fft else ""
+            final = entry["rows"][-1]
+            if "image_gain_dbfs" in final:
+                extra += (f" image of gain/skew alone {fmt(final['image_gain_dbfs'])}/"
+                          f"{fmt(final['image_skew_dbfs'])}")
             lines.append(f"  {label:24s} image/offset dBFS {pick}  late worst "
                          f"{fmt(entry['image_best_late'])}/{fmt(entry['offset_worst_late'])}"
                          f"  reasons {reasons} gear {entry['gear']}{extra}")

@@ -785,6 +785,9 @@ def run(case: Case, cfg: Config, updates_data):
                    steps=list(cal.log[-1]["steps"]), shifts=list(cal.log[-1]["shifts"]))
         if case.freq_fs is not None:
             row["image_dbfs"] = image_spur_dbfs(gain, skew, case.freq_fs, case.level_dbfs)
+            # The image of each loop's residual alone
+            row["image_gain_dbfs"] = image_spur_dbfs(gain, 0 * skew, case.freq_fs, case.level_dbfs)
+            row["image_skew_dbfs"] = image_spur_dbfs(0 * gain, skew, case.freq_fs, case.level_dbfs)
         else:
             row["image_dbfs"], row["offset_dbfs"] = noise_spurs_dbfs(
                 offset, gain, skew, case.noise_band, case.level_dbfs)
