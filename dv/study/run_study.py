@@ -38,6 +38,7 @@ class Constant(cv.Signal):
 SWEEP_RECORD_SAMPLES = 1 << 20
 sweep_seed = None
 bin_offset = 0
+first_word = 1024
 
 
 def tone_case(name, freq, level=-1.0, phase=0.4, detune=True, **extra):
@@ -331,7 +332,8 @@ def run_case(job):
 
     def updates_for(cfg):
         if cfg.commit_delay not in built_for:
-            built_for[cfg.commit_delay] = tl.build_case(case, replace(base, commit_delay=cfg.commit_delay))
+            built_for[cfg.commit_delay] = tl.build_case(
+                case, replace(base, commit_delay=cfg.commit_delay), start=first_word)
         return built_for[cfg.commit_delay]
 
     updates = updates_for(base)
@@ -578,12 +580,15 @@ def main():
                         "phase and range-edge mismatch of this seed")
     parser.add_argument("--bin-offset", type=int, default=0,
                         help="with --sweep-seed, move every tone by this many odd record bins")
+    parser.add_argument("--first-word", type=int, default=1024,
+                        help="word of the first candidate of the first accumulation")
     parser.add_argument("--tables", action="store_true",
                         help="only rewrite the tables from an earlier results.json")
     args = parser.parse_args()
-    global sweep_seed, bin_offset
+    global sweep_seed, bin_offset, first_word
     sweep_seed = args.sweep_seed
     bin_offset = args.bin_offset
+    first_word = args.first_word
     os.makedirs(args.out, exist_ok=True)
     if args.tables:
         with open(os.path.join(args.out, "results.json")) as handle:
