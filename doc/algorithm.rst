@@ -875,6 +875,15 @@ not the verification reference, which is written from this document. A run of
 all cases takes about 17 minutes with four jobs, most of it in the noise and W
 = 14 stimulus.
 
+Each accumulation starts where the engine starts it, with its first candidate
+two words after the commit in n_last + 8192 (1024 for the full-width engine of
+the earlier release, see *Engine timing and the window phases*). The skew loop
+has the range of ±1510 and the step limit ``STEP_MAX >> k`` of *Steps and
+commit*. The study had none of the three before that comparison. Its
+accumulations started 520 words after the last window, the skews could reach
+±2048 and every step was limited to STEP_MAX alone, and the tables of this
+document up to and including *Update arithmetic* were measured that way.
+
 Every case starts from the range-edge mismatch of seed 7 (two lanes at ±32
 LSB, ±3 % and ±1 ps, the others inside, lane mean zero) with all coefficients
 zero, and runs 40 updates at W = 12 with the chosen defaults. After every
@@ -2084,7 +2093,11 @@ LFSR seeded with 0x1234 instead of 0xACE1. The third run changes nothing but
 the rounding dither, so its difference from the first (the "Second seed"
 columns) shows how far a figure moves with the noise of the loop alone. The
 run takes about 11 minutes and writes the tables below to
-``comparison.rst`` in its output folder.
+``comparison.rst`` in its output folder. The run also takes the skew step
+case and a fourth configuration, the old arithmetic with the full-width
+engine's commit cycle, which *Engine timing and the window phases* uses. The
+tables below were measured before the study had these and the engine's
+timing (*Study*).
 
 .. list-table:: Old and new update arithmetic, after update 40 (dBFS)
    :header-rows: 1

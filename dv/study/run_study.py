@@ -108,7 +108,7 @@ def corner_cases():
         tone_case("fs/16+101kHz", 1 / 16 + 101e3 / FS_HZ, detune=False),
         tone_case("fs/16+101kHz preload", 1 / 16 + 101e3 / FS_HZ, detune=False, preload=True),
         tone_case("-0.6 dBFS", 0.13, level=-0.6),
-        tone_case("skew step", 0.10, skew_step=(4_000_000, 5, 0.5 * cv.PS)),
+        tone_case("skew step", 0.10, step_after=(20, 5, 0.5 * cv.PS)),
         tone_case("TDD+AGC", 0.13, events=tdd_events()),
         tone_case("t0.13 W=14", 0.13, log_windows=14),
         tone_case("t0.40 W=14", 0.40, log_windows=14),

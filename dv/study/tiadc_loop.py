@@ -4,7 +4,7 @@ from __future__ import annotations
 
 import os
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -124,6 +124,7 @@ class Case:
     level_dbfs: float
     events: converter.Events = field(default_factory=converter.Events)
     skew_step: tuple | None = None    # (word, lane, delta_ts)
+    step_after: tuple | None = None   # (updates, lane, delta_ts): skew step after that commit
     updates: int = 40
     noise_band: tuple | None = None
     preload: bool = False             # start from the true coefficients
@@ -232,6 +233,9 @@ def build_case(case: Case, cfg: Config, start: int = 1024):
     updates = []
     window_index = 0
     for update in range(case.updates):
+        if case.step_after is not None and update == case.step_after[0]:
+            # The sweep switches to the stepped stimulus in the cycle after the commit
+            case = replace(case, skew_step=(start - 1, *case.step_after[1:]))
         data, window_index = build_update(case, cfg, update, start, window_index)
         updates.append(data)
         start = data.end - 1 + cfg.commit_delay + 2
