@@ -223,6 +223,42 @@ def blind_response(freq_fs):
     return basis @ coords[:half], basis @ coords[half:]
 
 
+def gear_weights(step: tl.StepCfg, updates: int) -> np.ndarray:
+    """Share of each update's error in the coefficient after the last update,
+    for a loop of unit gain on the gear schedule of `step`."""
+    shifts = [min(step.shift_start + u // max(step.gear_updates, 1), step.shift_final)
+              for u in range(updates)]
+    kept = np.cumprod([1.0 - 2.0 ** -s for s in shifts[::-1]])[::-1]
+    return np.array([2.0 ** -s for s in shifts]) * np.append(kept[1:], 1.0)
+
+
+def window_schedule(start, delay, updates, windows):
+    """Window words of every accumulation, every candidate qualified."""
+    spacings = tl.lfsr_spacings(updates * windows)
+    out = []
+    for update in range(updates):
+        steps = spacings[update * windows:(update + 1) * windows - 1]
+        words = start + np.concatenate([[0], np.cumsum(steps)])
+        out.append(words)
+        start = int(words[-1]) + delay + 2
+    return out
+
+
+def phase_scan(case, bins, updates=40, windows=1 << 12):
+    """Gear-weighted mean of the window-phase sum S / N over the updates, for
+    the tone moved by -bins..bins odd record bins, at each engine's commit."""
+    weights = gear_weights(CHOSEN_STEPS[1], updates)
+    n = SWEEP_RECORD_SAMPLES
+    freqs = case.freq_fs + 2 * np.arange(-bins, bins + 1) / n
+    result = {}
+    for label, delay in (("word-serial", tl.COMMIT_DELAY), ("full-width", tl.FULL_WIDTH_COMMIT_DELAY)):
+        total = np.zeros(freqs.size, dtype=complex)
+        for weight, words in zip(weights, window_schedule(first_word, delay, updates, windows)):
+            total += weight * np.exp(4j * np.pi * np.outer(freqs, tl.LANES * words)).mean(axis=1)
+        result[label] = np.abs(total)
+    return result
+
+
 def tone_bound(case, updates):
     """Image left by the window-phase term after ideal averaging of all updates.
 
@@ -582,6 +618,9 @@ def main():
                         help="with --sweep-seed, move every tone by this many odd record bins")
     parser.add_argument("--first-word", type=int, default=1024,
                         help="word of the first candidate of the first accumulation")
+    parser.add_argument("--phase-scan", type=int, default=0, metavar="BINS",
+                        help="only print the gear-weighted window-phase mean of each case at both "
+                        "engines' commit cycles, for the tone and BINS odd record bins either side")
     parser.add_argument("--tables", action="store_true",
                         help="only rewrite the tables from an earlier results.json")
     args = parser.parse_args()
@@ -590,6 +629,18 @@ def main():
     bin_offset = args.bin_offset
     first_word = args.first_word
     os.makedirs(args.out, exist_ok=True)
+    if args.phase_scan:
+        for name in args.cases or [label for label, _ in MAIN_TONES]:
+            case = build_case_by_name(name)
+            scan = phase_scan(case, args.phase_scan)
+            a, b = scan["word-serial"], scan["full-width"]
+            middle = args.phase_scan
+            print(f"{name}: gear-weighted |S|/N over {a.size} tones, x 1e3: word-serial commit "
+                  f"rms {1e3 * np.sqrt(np.mean(a ** 2)):.2f} median {1e3 * np.median(a):.2f} "
+                  f"this tone {1e3 * a[middle]:.2f}; full-width commit rms "
+                  f"{1e3 * np.sqrt(np.mean(b ** 2)):.2f} median {1e3 * np.median(b):.2f} "
+                  f"this tone {1e3 * b[middle]:.2f}; word-serial larger at {int(np.sum(a > b))}")
+        return
     if args.tables:
         with open(os.path.join(args.out, "results.json")) as handle:
             stored = json.load(handle)
