@@ -951,7 +951,9 @@ Cases
      - Tone at -0.6 dBFS at 0.13 fs, whose peaks in the high-gain lanes pass
        the level
    * - skew step
-     - Tone at 0.10 fs; lane 5 moves by 0.5 ps at word 4,000,000 (update 21)
+     - Tone at 0.10 fs; lane 5 moves by 0.5 ps in the cycle after the 20th
+       commit, as in the sweep (word 4,000,000, in update 21, for the tables
+       measured with the study's earlier timing)
    * - TDD+AGC
      - Tone at 0.13 fs with receive gaps of 9,000 words every 61,000 words,
        AGC steps of ±1.5 dB every 47,000 words and three-word drops of
@@ -2360,6 +2362,160 @@ form of the word-serial arithmetic. Rounding dp and dr to nearest instead of
 down removes a small ramp that the floors put into the skew errors while
 ``d >= 1``. It left every image figure unchanged, so the arithmetic keeps
 the floor.
+
+Engine timing and the window phases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the RTL the word-serial engine leaves a worse image than the full-width
+engine of the earlier release at 0.10 fs, and in the skew step case on the
+same tone, by 5 to 8 dB with each of the mismatch seeds 7, 8 and 9 (``make
+sweep``, table below). The study's two arithmetics agree within 0.1 dB on the
+same case, so the arithmetic is not the cause. The commit cycle is. The
+full-width engine committed in n_last + 1024 and the word-serial engine
+commits in n_last + 8192, and the next accumulation starts with the commit.
+Every accumulation after the first therefore starts 7,168 words later for
+each update before it, and its windows see other tone phases. The capture
+schedule and the tone are the same, so the two engines learn from two
+different sequences of the window-phase sums S (*Window-phase limit*), and
+at this tone the word-serial engine's sequence leaves the larger residual. A
+sweep seed draws the tone phase and the mismatch, but a tone phase turns
+every S of a run by the same angle, and the harness starts the first
+accumulation within a few words for every seed. The three seeds are
+therefore one draw of the sequence, which is why the gap shows with each of
+them.
+
+With the engine's timing (*Study*) the study reproduces both engines. The
+runs below play the sweep's tone, phase, mismatch and first window, with
+``make study STUDY_OPTIONS="--arith both --sweep-seed <seed> --first-word
+<word> --cases t0.10 'skew step'"`` (word 425 for seeds 7 and 8, 404 for
+seed 9, as the harness logs them). The last two rows are the study's own
+0.10 fs tone without these options.
+
+.. list-table:: Image after update 40 (dBFS), sweep and study
+   :header-rows: 1
+
+   * - Case
+     - Sweep, word-serial engine
+     - Study, word-serial arithmetic, commit in n_last + 8192
+     - Study, full-width arithmetic, commit in n_last + 8192
+     - Sweep, full-width engine
+     - Study, full-width arithmetic, commit in n_last + 1024
+   * - t0.10, seed 7
+     - -58.3
+     - -58.5
+     - -58.5
+     - -64.6
+     - -64.4
+   * - t0.10, seed 8
+     - -56.1
+     - -56.1
+     - -56.2
+     - -64.0
+     - -64.0
+   * - t0.10, seed 9
+     - -58.7
+     - -58.9
+     - -58.9
+     - -64.0
+     - -63.8
+   * - skew step, seed 7
+     - -58.3
+     - -58.6
+     - -58.5
+     - -65.9
+     - -65.7
+   * - skew step, seed 8
+     - -56.3
+     - -56.4
+     - -56.4
+     - -63.9
+     - -63.9
+   * - skew step, seed 9
+     - -59.3
+     - -59.5
+     - -59.5
+     - -63.9
+     - -63.7
+   * - t0.10, study's tone
+     - n/a
+     - -56.2
+     - -56.2
+     - n/a
+     - -64.1
+   * - skew step, study's tone
+     - n/a
+     - -56.7
+     - -56.6
+     - n/a
+     - -63.5
+
+The two study columns at the word-serial engine's commit agree within 0.1
+dB in every row, and the study's figures follow the sweep's within 0.3 dB
+for both engines. Most of the gap lies in the gain loop. With seed 7 at 0.10
+fs the gain residual alone leaves an image of -63.4 dBFS at the word-serial
+engine's commit and -74.1 dBFS at the full-width engine's, the skew residual
+alone -65.9 and -67.8 dBFS (the study's report gives both after the last
+update). The gain loop takes the window-phase term of the lane powers in
+full, while the gain-compensated skew statistic reduces its share (*Skew
+loop*).
+
+Moved by whole odd bins of the sweep's record, the tone draws a new sequence
+for each engine while the case stays the same (``make study
+STUDY_OPTIONS="--arith both --sweep-seed 7 --bin-offset <n> --cases t0.10"``
+for n = -14 to 14, with the first candidate at the study's word 1024). This
+shows whether the later commit costs image near 0.10 fs in general or only
+on the sweep's tone:
+
+.. list-table:: Image after update 40 over 29 tones, the sweep's tone and
+   14 odd record bins either side of it (dBFS)
+   :header-rows: 1
+
+   * - Figure
+     - Word-serial arithmetic, commit in n_last + 8192
+     - Full-width arithmetic, commit in n_last + 1024
+   * - Power mean
+     - -58.2
+     - -60.5
+   * - Median
+     - -58.5
+     - -61.3
+   * - Range
+     - -70.2 to -53.1
+     - -69.7 to -54.3
+   * - Worse of the two
+     - at 22 tones
+     - at 7 tones
+
+The differences run from -15.2 to +11.8 dB, with a median of +3.6 dB against
+the word-serial engine. The full-width arithmetic at n_last + 8192 stays
+within 0.11 dB of the word-serial arithmetic on every one of the 29 tones.
+
+A share of the gap therefore goes with the commit cycle near 0.10 fs and not
+with the one draw. We have not found its mechanism. It is not the size of
+the window-phase term that the loops average: the gear-weighted mean of S/N
+over the 40 updates (the weights a loop of unit gain gives each update on
+the gear schedule 1, 7, 4) has the same size at both commit cycles over 201
+such tones, an rms of 3.14e-3 at n_last + 8192 and 3.01e-3 at n_last + 1024
+(``make study STUDY_OPTIONS="--phase-scan 100 --sweep-seed 7 --cases
+t0.10"``). On the sweep's own tone it is 4.94e-3 against 2.99e-3. Across the
+sweep's ten main tones the word-serial engine is worse at five and better at
+five, so the share depends on the tone.
+
+No change of the arithmetic follows from this. The program takes 8,144
+cycles, so the commit cannot return to n_last + 1024. The smallest change
+that brings back the full-width engine's windows is to start the next
+accumulation in n_last + 1026, while the update still runs, instead of at
+the commit. The engine reads the lane RAM in every phase and stores no
+statistic (*Pecos-TIADC design description*, Loop engine), so it would then
+have to keep at least the 48 mantissas p, r and m (720 flops) from its first
+pass, and the first 150 or so windows of every accumulation would be
+gathered with the set before the update. The study's last column shows what
+the full-width engine's windows give at this tone. They would also bring
+back that engine's draws at every other tone, the worse with the better (in
+the sweep the word-serial engine is better at the other five main tones, by
+2.7 to 13.4 dB). We do not propose the change before the same scan over
+neighbouring tones has been run at the other main tones and for other commit
+cycles.
 
 Targets
 ~~~~~~~
