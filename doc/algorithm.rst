@@ -2497,9 +2497,15 @@ over the 40 updates (the weights a loop of unit gain gives each update on
 the gear schedule 1, 7, 4) has the same size at both commit cycles over 201
 such tones, an rms of 3.14e-3 at n_last + 8192 and 3.01e-3 at n_last + 1024
 (``make study STUDY_OPTIONS="--phase-scan 100 --sweep-seed 7 --cases
-t0.10"``). On the sweep's own tone it is 4.94e-3 against 2.99e-3. Across the
-sweep's ten main tones the word-serial engine is worse at five and better at
-five, so the share depends on the tone.
+t0.10"``). On the sweep's own tone it is 4.94e-3 against 2.99e-3.
+
+The share depends on the tone and goes both ways. The same scan at 0.31 fs
+(``--cases t0.31``, n = -5 to 6) favours the word-serial engine's commit. It
+is worse at 4 of the 12 tones and better at 8, by -15.4 to +7.4 dB, and the
+power means are -62.7 against -57.5 dBFS. On the sweep's own 0.31 fs tone,
+however, it is 7.4 dB worse (-59.5 against -66.9 dBFS), much as in the sweep
+(-59.1 against -67.6). Across the sweep's ten main tones the word-serial
+engine is worse at five and better at five.
 
 No change of the arithmetic follows from this. The program takes 8,144
 cycles, so the commit cannot return to n_last + 1024. The smallest change
@@ -2513,9 +2519,9 @@ gathered with the set before the update. The study's last column shows what
 the full-width engine's windows give at this tone. They would also bring
 back that engine's draws at every other tone, the worse with the better (in
 the sweep the word-serial engine is better at the other five main tones, by
-2.7 to 13.4 dB). We do not propose the change before the same scan over
-neighbouring tones has been run at the other main tones and for other commit
-cycles.
+2.7 to 13.4 dB), and the scan at 0.31 fs suggests that they would cost
+about 5 dB there. We do not propose the change before the same scan has
+been run at the other main tones and for other commit cycles.
 
 Targets
 ~~~~~~~
