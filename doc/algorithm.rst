@@ -2502,9 +2502,9 @@ t0.10"``). On the sweep's own tone it is 4.94e-3 against 2.99e-3.
 The share depends on the tone and goes both ways. The same scan at 0.31 fs
 (``--cases t0.31``, n = -5 to 6) favours the word-serial engine's commit. It
 is worse at 4 of the 12 tones and better at 8, by -15.4 to +7.4 dB, and the
-power means are -62.7 against -57.5 dBFS. On the sweep's own 0.31 fs tone,
-however, it is 7.4 dB worse (-59.5 against -66.9 dBFS), much as in the sweep
-(-59.1 against -67.6). Across the sweep's ten main tones the word-serial
+power means are -62.7 against -57.5 dBFS. On the sweep's own 0.31 fs tone
+(n = 0), however, it is 7.4 dB worse (-59.5 against -66.9 dBFS), much as in
+the sweep (-59.1 against -67.6). Across the sweep's ten main tones the word-serial
 engine is worse at five and better at five.
 
 No change of the arithmetic follows from this. The program takes 8,144
