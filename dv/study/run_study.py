@@ -31,10 +31,27 @@ class Constant(cv.Signal):
         return np.full((n_words, tl.LANES), self.value)
 
 
+# With --sweep-seed every tone is the sweep's: on the bin of its record of
+# 2^20 samples, with the phase and the mismatch that the seed draws there.
+# --bin-offset then moves it by whole odd bins, which keeps the case and
+# draws new window phases.
+SWEEP_RECORD_SAMPLES = 1 << 20
+sweep_seed = None
+bin_offset = 0
+first_word = 1024
+
+
 def tone_case(name, freq, level=-1.0, phase=0.4, detune=True, **extra):
     freq = freq + DETUNE if detune else freq
+    seed = MISMATCH_SEED
+    if sweep_seed is not None:
+        n = SWEEP_RECORD_SAMPLES
+        freq = cv.coherent_frequency(freq, n) if detune else round(freq * n) / n
+        freq += 2 * bin_offset / n
+        phase = float(np.random.default_rng(sweep_seed).uniform(0.0, 2.0 * np.pi))
+        seed = sweep_seed
     signal = cv.tone(freq, level, phase)
-    return tl.Case(name, lambda update: signal, cv.range_edge_mismatch(MISMATCH_SEED), freq,
+    return tl.Case(name, lambda update: signal, cv.range_edge_mismatch(seed), freq,
                    level, **extra)
 
 
@@ -91,7 +108,7 @@ def corner_cases():
         tone_case("fs/16+101kHz", 1 / 16 + 101e3 / FS_HZ, detune=False),
         tone_case("fs/16+101kHz preload", 1 / 16 + 101e3 / FS_HZ, detune=False, preload=True),
         tone_case("-0.6 dBFS", 0.13, level=-0.6),
-        tone_case("skew step", 0.10, skew_step=(4_000_000, 5, 0.5 * cv.PS)),
+        tone_case("skew step", 0.10, step_after=(20, 5, 0.5 * cv.PS)),
         tone_case("TDD+AGC", 0.13, events=tdd_events()),
         tone_case("t0.13 W=14", 0.13, log_windows=14),
         tone_case("t0.40 W=14", 0.40, log_windows=14),
@@ -206,6 +223,42 @@ def blind_response(freq_fs):
     return basis @ coords[:half], basis @ coords[half:]
 
 
+def gear_weights(step: tl.StepCfg, updates: int) -> np.ndarray:
+    """Share of each update's error in the coefficient after the last update,
+    for a loop of unit gain on the gear schedule of `step`."""
+    shifts = [min(step.shift_start + u // max(step.gear_updates, 1), step.shift_final)
+              for u in range(updates)]
+    kept = np.cumprod([1.0 - 2.0 ** -s for s in shifts[::-1]])[::-1]
+    return np.array([2.0 ** -s for s in shifts]) * np.append(kept[1:], 1.0)
+
+
+def window_schedule(start, delay, updates, windows):
+    """Window words of every accumulation, every candidate qualified."""
+    spacings = tl.lfsr_spacings(updates * windows)
+    out = []
+    for update in range(updates):
+        steps = spacings[update * windows:(update + 1) * windows - 1]
+        words = start + np.concatenate([[0], np.cumsum(steps)])
+        out.append(words)
+        start = int(words[-1]) + delay + 2
+    return out
+
+
+def phase_scan(case, bins, updates=40, windows=1 << 12):
+    """Gear-weighted mean of the window-phase sum S / N over the updates, for
+    the tone moved by -bins..bins odd record bins, at each engine's commit."""
+    weights = gear_weights(CHOSEN_STEPS[1], updates)
+    n = SWEEP_RECORD_SAMPLES
+    freqs = case.freq_fs + 2 * np.arange(-bins, bins + 1) / n
+    result = {}
+    for label, delay in (("word-serial", tl.COMMIT_DELAY), ("full-width", tl.FULL_WIDTH_COMMIT_DELAY)):
+        total = np.zeros(freqs.size, dtype=complex)
+        for weight, words in zip(weights, window_schedule(first_word, delay, updates, windows)):
+            total += weight * np.exp(4j * np.pi * np.outer(freqs, tl.LANES * words)).mean(axis=1)
+        result[label] = np.abs(total)
+    return result
+
+
 def tone_bound(case, updates):
     """Image left by the window-phase term after ideal averaging of all updates.
 
@@ -308,12 +361,23 @@ def run_case(job):
     case = build_case_by_name(case_name)
     started = time.time()
     base = tl.Config(log_windows=case.log_windows or 12)
-    updates = tl.build_case(case, base)
+
+    # The commit cycle decides where every later accumulation starts, so each
+    # commit delay gets its own windows
+    built_for = {}
+
+    def updates_for(cfg):
+        if cfg.commit_delay not in built_for:
+            built_for[cfg.commit_delay] = tl.build_case(
+                case, replace(base, commit_delay=cfg.commit_delay), start=first_word)
+        return built_for[cfg.commit_delay]
+
+    updates = updates_for(base)
     built = time.time() - started
     results = {}
     for label, cfg in configs:
         cfg = replace(cfg, log_windows=base.log_windows)
-        cal, rows = tl.run(case, cfg, updates)
+        cal, rows = tl.run(case, cfg, updates_for(cfg))
         entry = summarise(rows)
         entry["gear"] = [s.gear for s in cal.loops]
         entry["health"] = [dict(converged=s.converged, diverged=s.diverged, clamped=s.clamped,
@@ -349,9 +413,11 @@ def jobs(chosen: tl.Config, arith: str = "old"):
     word = replace(chosen, arith="word")
     if arith == "both":
         # A second dither seed on the old arithmetic shows how far a figure
-        # moves with the noise of the loop alone
-        configs = [("old", chosen), ("new", word), ("seed", replace(chosen, dither_seed=0x1234))]
-        return [(name, "main", configs, False, False) for name in main]
+        # moves with the noise of the loop alone, and the old arithmetic with
+        # the full-width engine's commit cycle is that engine as the sweep ran it
+        configs = [("old", chosen), ("new", word), ("seed", replace(chosen, dither_seed=0x1234)),
+                   ("engine", replace(chosen, commit_delay=tl.FULL_WIDTH_COMMIT_DELAY))]
+        return [(name, "main", configs, False, False) for name in main + ["skew step"]]
 
     # The candidates keep the wide arithmetic, the chosen algorithm takes the one asked for
     final = word if arith == "new" else chosen
@@ -408,6 +474,10 @@ def write_report(results, path):
             reasons = entry["reasons"][-1]
             fft = entry.get("fft")
             extra = f" fft {fmt(fft['image_dbfs'])}/{fmt(fft['offset_dbfs'])}" if fft else ""
+            final = entry["rows"][-1]
+            if "image_gain_dbfs" in final:
+                extra += (f" image of gain/skew alone {fmt(final['image_gain_dbfs'])}/"
+                          f"{fmt(final['image_skew_dbfs'])}")
             lines.append(f"  {label:24s} image/offset dBFS {pick}  late worst "
                          f"{fmt(entry['image_best_late'])}/{fmt(entry['offset_worst_late'])}"
                          f"  reasons {reasons} gear {entry['gear']}{extra}")
@@ -519,12 +589,15 @@ def write_comparison(results, path):
                 old = pick(entries["old"], key)
                 new = pick(entries["new"], key)
                 seed = pick(entries["seed"], key)
-                cells += [fmt(old), fmt(new), f"{new - old:+.1f}", f"{seed - old:+.1f}"]
+                engine = pick(entries["engine"], key)
+                cells += [fmt(old), fmt(new), f"{new - old:+.1f}", f"{seed - old:+.1f}",
+                          fmt(engine)]
                 worst = max(worst, new - old)
             rows.append(cells)
         out += list_table(f"Old and new update arithmetic, {title} (dBFS)",
                           ["Case", "Image, old", "Image, new", "Difference", "Second seed",
-                           "Offset, old", "Offset, new", "Difference", "Second seed"], rows)
+                           "Image, full-width engine", "Offset, old", "Offset, new",
+                           "Difference", "Second seed", "Offset, full-width engine"], rows)
     with open(path, "w") as handle:
         handle.write("\n".join(out) + "\n")
     return out, worst
@@ -538,10 +611,36 @@ def main():
     parser.add_argument("--arith", choices=("old", "new", "both"), default="old",
                         help="update arithmetic of the chosen algorithm: the full-width form, "
                         "the word-serial form, or both side by side on the main cases")
+    parser.add_argument("--sweep-seed", type=int,
+                        help="tones as the sweep plays them: on its record's bin, with the tone "
+                        "phase and range-edge mismatch of this seed")
+    parser.add_argument("--bin-offset", type=int, default=0,
+                        help="with --sweep-seed, move every tone by this many odd record bins")
+    parser.add_argument("--first-word", type=int, default=1024,
+                        help="word of the first candidate of the first accumulation")
+    parser.add_argument("--phase-scan", type=int, default=0, metavar="BINS",
+                        help="only print the gear-weighted window-phase mean of each case at both "
+                        "engines' commit cycles, for the tone and BINS odd record bins either side")
     parser.add_argument("--tables", action="store_true",
                         help="only rewrite the tables from an earlier results.json")
     args = parser.parse_args()
+    global sweep_seed, bin_offset, first_word
+    sweep_seed = args.sweep_seed
+    bin_offset = args.bin_offset
+    first_word = args.first_word
     os.makedirs(args.out, exist_ok=True)
+    if args.phase_scan:
+        for name in args.cases or [label for label, _ in MAIN_TONES]:
+            case = build_case_by_name(name)
+            scan = phase_scan(case, args.phase_scan)
+            a, b = scan["word-serial"], scan["full-width"]
+            middle = args.phase_scan
+            print(f"{name}: gear-weighted |S|/N over {a.size} tones, x 1e3: word-serial commit "
+                  f"rms {1e3 * np.sqrt(np.mean(a ** 2)):.2f} median {1e3 * np.median(a):.2f} "
+                  f"this tone {1e3 * a[middle]:.2f}; full-width commit rms "
+                  f"{1e3 * np.sqrt(np.mean(b ** 2)):.2f} median {1e3 * np.median(b):.2f} "
+                  f"this tone {1e3 * b[middle]:.2f}; word-serial larger at {int(np.sum(a > b))}")
+        return
     if args.tables:
         with open(os.path.join(args.out, "results.json")) as handle:
             stored = json.load(handle)
