@@ -285,6 +285,7 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | The image target is not met by the algorithm: -1 dBFS tones reach -74.0 to -55.6 dBFS after 40 updates (mean of updates 31 to 40) and -6 dBFS noise -59.5 dBFS, against -72 dBFS. | `make study`. Every sample of a window sees the same tone phase, so the lane powers and pair products of an update carry a term shaped like a gain or skew pattern. Estimators that cancel it are blind to two gain and skew combinations, and those that learn them must average it out; ideal averaging over 40 x 2^12 windows leaves -57.5 to -67.7 dBFS for tones and -61.8 dBFS for noise. Two attempts, the second with window-phase-cancelling estimators for gain and skew together (*Pecos-TIADC calibration algorithm*, Window-phase limit). |
 | The offset target is missed for -6 dBFS noise: -72.5 dBFS in the study (mean of updates 31 to 40) and -78.6 dBFS on the RTL after update 40, against -85 dBFS. | `make study` and `make sweep`. The lane means learn the noise's own content at k·fs/16; no blind estimator separates the two within 40 updates. |
 | Single sweep draws move by several dB from one engine to the next: with the word-serial engine four tones got 4.4 to 8.5 dB worse (0.10 fs -6.3 dB, 0.31 fs -8.5 dB) and five got 3.0 to 13.4 dB better. | `make sweep`. At 0.10 fs, and in the skew step case at the same frequency, the word-serial engine is 5 to 8 dB worse than the full-width engine with each of three mismatch seeds (sweep table). The cause is the commit cycle, not the arithmetic: the word-serial engine commits in n_last + 8192 instead of n_last + 1024, so every later accumulation takes its windows at other tone phases and the loops average another sequence of the window-phase term, one that the three seeds share. The study with each engine's commit cycle and the sweep's tone reproduces both engines' figures within 0.3 dB, and its two arithmetics agree within 0.1 dB at the word-serial engine's cycle. Over 29 tones near 0.10 fs the study finds the later commit worse at 22, by 2.3 dB in the power mean, a share whose mechanism is not found, while near 0.31 fs the same scan favours the later commit by 5.2 dB; we do not propose a change of the commit cycle before the scan has been run at the other tones (*Pecos-TIADC calibration algorithm*, Engine timing and the window phases). Single draws elsewhere moved both ways. |
+| At 0.10 fs the skew loop's step limit clips most skew errors: with mismatch seed 7 about 60 % of them exceed 2,048 LSB and are cut in every update, while the specification aims the limit at tones below about 0.05 fs. | Seen in the study's replay of the sweep's own sums at 0.10 fs (*Pecos-TIADC calibration algorithm*, Engine timing and the window phases). How much of the 0.10 fs image it accounts for has not been measured. |
 | The study's rule for the new update arithmetic, no case more than 1 dB worse after 40 updates, is missed for the offset spurs of five tones (+1.1 to +3.7 dB); every image figure is within 0.4 dB. | `make study STUDY_OPTIONS="--arith both"`. The old arithmetic run again with only its dither seed changed moves the same offset figures by -5.1 to +4.9 dB, and widening every width (24-bit mantissas, 22-bit operands, 10 guard bits) did not bring them closer, so we take the difference for the dither draw. Every offset stays at least 13 dB under -85 dBFS. The comparison ran before the concentration test's X gained three bits, and before the study took the engine's commit cycle, skew range and step limit. |
 | Tones exactly on an odd multiple of fs/32 freeze the gain and skew loops. | The spread test fires within about 2e-7 fs of a multiple of fs/32, where every lane sees one value per update and first-order estimators drive the gains to their limits. Such tones lie inside the target range. |
 | The block is over its area budget: 45,990 cells against 40,000, of which the calibration side takes 18,982 against 10,000. | `make synth` and `make synth KEEP_UNITS=1`. The correction path and bank meet their 30,000 share at 28,023. The word-serial loop engine with its monitor takes 9,361 cells against a plan of 2,500, down from 12,584 for the full-width engine and monitors. By our count it holds about 670 flops (about 260 for HEALTH, GEAR, UPDATE_COUNT and the monitor and starvation counters that the register map and the monitors need, about 130 of configuration held from its named cycles, about 280 of working registers, among them the 42-bit accumulator and the two 40-bit words of the skew chain), and with the 42-bit adder and shifter, the program table and the operand selects we estimate the function at about 7,000 cells at the minimum. Only the sequencer reaches its line. |
