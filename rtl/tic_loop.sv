@@ -433,9 +433,19 @@ module tic_loop
   );
 
   // Dither, stepped only for the lanes of a loop that learns
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.soft_reset) lfsr <= DitherSeed;
-    else if (go && instr.dither) lfsr <= dither_advance(lfsr);
+  logic dither_reset;
+  logic dither_clk;
+
+  assign dither_reset = !rst_n || ctrl.soft_reset;
+
+  tic_clock_gate u_dither_gate (
+      .clk(clk),
+      .enable(dither_reset || go && instr.dither),
+      .gated_clk(dither_clk)
+  );
+
+  always_ff @(posedge dither_clk) begin
+    lfsr <= dither_reset ? DitherSeed : dither_advance(lfsr);
   end
 
   // Test flags and reasons, first in the order of the tests
@@ -496,24 +506,62 @@ module tic_loop
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       clamped <= '0;
-      largest <= '0;
-      total <= '0;
-      fill_total <= '0;
       conv_next <= '0;
       div_next <= '0;
     end else if (go) begin
-      if (instr.dst == DstLargest) largest[loop_sel] <= acc[StepWidth-1:0];
-      if (instr.dst == DstTotal) total <= result[VectorSumWidth-1:0];
       if (instr.dst == DstConvNext) conv_next[loop_sel] <= !flag;
       if (instr.dst == DstDivNext) div_next[loop_sel] <= !flag;
-      if (instr.act == ActSetLoop) total <= '0;
-      if (instr.act == ActFillStart) begin
-        fill_total <= total;
-        total <= '0;
-        clamped[loop_sel] <= 1'b0;
-      end
+      if (instr.act == ActFillStart) clamped[loop_sel] <= 1'b0;
       if (instr.act == ActMarkClamped && !flag) clamped[loop_sel] <= 1'b1;
     end
+  end
+
+  // The wide result registers sit behind clock gates, which take the clear
+  // too, so that no flop needs a hold multiplexer
+  logic clear_results;
+  logic total_zero;
+  logic total_clk;
+  logic fill_clk;
+
+  assign clear_results = !rst_n || start;
+  assign total_zero = clear_results || instr.act == ActSetLoop || instr.act == ActFillStart;
+
+  tic_clock_gate u_total_gate (
+      .clk(clk),
+      .enable(clear_results || go && (instr.dst == DstTotal || instr.act == ActSetLoop ||
+          instr.act == ActFillStart)),
+      .gated_clk(total_clk)
+  );
+
+  always_ff @(posedge total_clk) begin
+    total <= total_zero ? '0 : result[VectorSumWidth-1:0];
+  end
+
+  tic_clock_gate u_fill_gate (
+      .clk(clk),
+      .enable(clear_results || go && instr.act == ActFillStart),
+      .gated_clk(fill_clk)
+  );
+
+  always_ff @(posedge fill_clk) begin
+    fill_total <= clear_results ? '0 : total;
+  end
+
+  for (genvar k = 0; k < NumLoops; k++) begin : g_largest
+    logic largest_clk;
+    logic [StepWidth-1:0] held_largest;
+
+    tic_clock_gate u_gate (
+        .clk(clk),
+        .enable(clear_results || go && instr.dst == DstLargest && loop_sel == loop_e'(k)),
+        .gated_clk(largest_clk)
+    );
+
+    always_ff @(posedge largest_clk) begin
+      held_largest <= clear_results ? '0 : acc[StepWidth-1:0];
+    end
+
+    assign largest[k] = held_largest;
   end
 
   // Lane RAM and multiplier
@@ -537,9 +585,15 @@ module tic_loop
   // Bank ports. The read data is registered, so the program uses a value
   // in the instruction after its read, and the bank's read path stays out
   // of the adder's cycle.
-  always_ff @(posedge clk) begin
-    if (seq.rd_req && seq.rd_grant) coef <= seq.rd_data;
-  end
+  logic coef_clk;
+
+  tic_clock_gate u_coef_gate (
+      .clk(clk),
+      .enable(seq.rd_req && seq.rd_grant),
+      .gated_clk(coef_clk)
+  );
+
+  always_ff @(posedge coef_clk) coef <= seq.rd_data;
 
   assign seq.rd_req = running && instr.coef;
   assign seq.rd_active = !instr.shadow;

@@ -239,13 +239,25 @@ module tic_loop_alu
     endcase
   end
 
+  // The accumulator's gate takes the clear too, which keeps a hold
+  // multiplexer out of the result path
+  logic acc_clk;
+
+  tic_clock_gate u_acc_gate (
+      .clk(clk),
+      .enable(!rst_n || clear || go),
+      .gated_clk(acc_clk)
+  );
+
+  always_ff @(posedge acc_clk) begin
+    acc <= !rst_n || clear ? '0 : result;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      acc <= '0;
       flag <= 1'b0;
       round_carry <= 1'b0;
     end else if (go) begin
-      acc <= result;
       if (alu == AluLess || alu == AluMore) flag <= compare;
       if (alu == AluSetFlag) flag <= 1'b1;
       if (alu == AluShift) round_carry <= dither_carry;

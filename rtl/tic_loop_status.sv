@@ -57,27 +57,33 @@ module tic_loop_status
     if (!rst_n || soft_reset) begin
       learned_q <= '0;
       for (int k = 0; k < NumLoops; k++) reason_q[k] <= ReasonLearned;
-      clamped_q <= '0;
-      updates_q <= '0;
-      last_step_q <= '0;
-      update_count <= '0;
     end else if (update_done) begin
-      update_count <= update_count + 1'b1;
       for (int k = 0; k < NumLoops; k++) begin
         learned_q[k] <= learn[k];
         reason_q[k]  <= reason[k];
-        if (learn[k]) begin
-          clamped_q[k] <= clamped[k];
-          if (updates_q[k] != 8'(UpdatesMax)) updates_q[k] <= updates_q[k] + 1'b1;
-          last_step_q[k] <= largest[k] > StepWidth'(LastStepMax) ? 16'(LastStepMax) :
-              largest[k][15:0];
-        end
       end
     end
     if (rst_n && left_track) begin
       learned_q <= '0;
       for (int k = 0; k < NumLoops; k++) reason_q[k] <= ReasonMode;
     end
+  end
+
+  // The counters and the per-loop fields sit behind clock gates that also
+  // take the reset, so that none of their flops needs a hold multiplexer
+  logic status_reset;
+  logic count_clk;
+
+  assign status_reset = !rst_n || soft_reset;
+
+  tic_clock_gate u_count_gate (
+      .clk(clk),
+      .enable(status_reset || update_done),
+      .gated_clk(count_clk)
+  );
+
+  always_ff @(posedge count_clk) begin
+    update_count <= status_reset ? '0 : update_count + 1'b1;
   end
 
   // Gear: k steps up once u reaches GEAR_UPDATES, u saturating at 255.
@@ -95,26 +101,63 @@ module tic_loop_status
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset) begin
-      gear_q <= '0;
-      gear_updates_q <= '0;
-    end else if (restore_commit) begin
-      gear_q <= restored_gear;
-      gear_updates_q <= '0;
-    end else if (update_done) begin
-      for (int k = 0; k < NumLoops; k++) begin
-        if (learn[k] && step[k].gear_updates == '0) begin
-          gear_q[k] <= final_gear[k];
-          gear_updates_q[k] <= '0;
-        end else if (learn[k] && gear_up[k]) begin
-          gear_q[k] <= gear_q[k] + 1'b1;
-          gear_updates_q[k] <= '0;
-        end else if (learn[k]) begin
-          gear_updates_q[k] <= gear_counted[k];
-        end
+  for (genvar k = 0; k < NumLoops; k++) begin : g_loop
+    logic learned_clk;
+    logic gear_clk;
+    logic held_clamped;
+    logic [7:0] held_updates;
+    logic [15:0] held_last_step;
+    logic [GearWidth-1:0] held_gear;
+    logic [GearCountWidth-1:0] held_gear_updates;
+
+    tic_clock_gate u_learned_gate (
+        .clk(clk),
+        .enable(status_reset || update_done && learn[k]),
+        .gated_clk(learned_clk)
+    );
+
+    always_ff @(posedge learned_clk) begin
+      if (status_reset) begin
+        held_clamped <= 1'b0;
+        held_updates <= '0;
+        held_last_step <= '0;
+      end else begin
+        held_clamped <= clamped[k];
+        if (held_updates != 8'(UpdatesMax)) held_updates <= held_updates + 1'b1;
+        held_last_step <= largest[k] > StepWidth'(LastStepMax) ? 16'(LastStepMax) :
+            largest[k][15:0];
       end
     end
+
+    tic_clock_gate u_gear_gate (
+        .clk(clk),
+        .enable(status_reset || restore_commit || update_done && learn[k]),
+        .gated_clk(gear_clk)
+    );
+
+    always_ff @(posedge gear_clk) begin
+      if (status_reset) begin
+        held_gear <= '0;
+        held_gear_updates <= '0;
+      end else if (restore_commit) begin
+        held_gear <= restored_gear[k];
+        held_gear_updates <= '0;
+      end else if (step[k].gear_updates == '0) begin
+        held_gear <= final_gear[k];
+        held_gear_updates <= '0;
+      end else if (gear_up[k]) begin
+        held_gear <= held_gear + 1'b1;
+        held_gear_updates <= '0;
+      end else begin
+        held_gear_updates <= gear_counted[k];
+      end
+    end
+
+    assign clamped_q[k] = held_clamped;
+    assign updates_q[k] = held_updates;
+    assign last_step_q[k] = held_last_step;
+    assign gear_q[k] = held_gear;
+    assign gear_updates_q[k] = held_gear_updates;
   end
 
   always_comb begin

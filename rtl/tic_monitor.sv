@@ -77,14 +77,31 @@ module tic_monitor
   assign starved_event = block_end && !soft_reset && !acc_start && starve_limit != '0 &&
       starve_blocks >= starve_limit - 1'b1;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_reset || acc_start || starved_event) begin
-      starve_cycles <= '0;
-      starve_blocks <= '0;
-    end else if (track) begin
-      starve_cycles <= starve_cycles + 1'b1;
-      if (block_end) starve_blocks <= starve_blocks + 1'b1;
-    end
+  // Both counters sit behind clock gates that take the restart as well
+  logic restart;
+  logic cycles_clk;
+  logic blocks_clk;
+
+  assign restart = !rst_n || soft_reset || acc_start || starved_event;
+
+  tic_clock_gate u_cycles_gate (
+      .clk(clk),
+      .enable(restart || track),
+      .gated_clk(cycles_clk)
+  );
+
+  always_ff @(posedge cycles_clk) begin
+    starve_cycles <= restart ? '0 : starve_cycles + 1'b1;
+  end
+
+  tic_clock_gate u_blocks_gate (
+      .clk(clk),
+      .enable(restart || block_end),
+      .gated_clk(blocks_clk)
+  );
+
+  always_ff @(posedge blocks_clk) begin
+    starve_blocks <= restart ? '0 : starve_blocks + 1'b1;
   end
 
 endmodule
