@@ -321,7 +321,14 @@ module tic_loop
     endcase
   end
 
-  assign mant_shifted = signed'(mant_input) >>> mant_shift;
+  // Largest stage first, so that each stage only forms the bits the next
+  // ones still need
+  always_comb begin
+    mant_shifted = mant_input;
+    for (int stage = ClassShiftWidth - 1; stage >= 0; stage--) begin
+      if (mant_shift[stage]) mant_shifted = signed'(mant_shifted) >>> (1 << stage);
+    end
+  end
   assign mant = mant_shifted[MantWidth-1:0];
   assign mant_conc = mant_shifted[MantWidth+ConcExtraBits-1:0];
 
