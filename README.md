@@ -148,8 +148,8 @@ otherwise.
 | Image spurs with every lane at the range edge, ideal coefficients | -82.4 (alternating, 0.38 fs), -81.4 (alternating, 0.40 fs), -78.7 dBFS (pairs, 0.40 fs) | path share -82 dBFS | `make test` (oracle, two listed known issues) |
 | Formal proofs: bank commit and active copy, frozen coefficients at the bank, APB completer, register writes and holds, interrupt registers, bounded APB wait, sequencer mode changes and exclusions, capture schedule | 7 of 7 property sets proved (k-induction at depth 4 to 6, or pdr), every cover reached | | `make formal` |
 | Planted faults | 49 rows: 44 killed (M83 on the loop unit bench), 3 proved equivalent by miters that the runner runs (M43, M62, M65), 1 waived as equivalent (M13), 1 listed survivor (M87); the full run of the table gave 43 killed before M83 moved to the unit bench, and M83 and M87 were then run alone with the same target | at most 2 waived | `make mutants` |
-| Cells, whole block | 45,990, only the arithmetic bit cells, rows and trees kept | under 40,000 | `make synth` |
-| Worst setup slack at the slow corner | +251.8 ps (+336.4 ps register to register) | 0 | `make synth` |
+| Cells, whole block | 45,867, only the arithmetic bit cells, rows and trees kept | under 40,000 | `make synth` |
+| Worst setup slack at the slow corner | +195.3 ps (+195.3 ps register to register) | 0 | `make synth` |
 | Cells, correction path and bank | 23,852 (lane 6,368, differentiator 9,760, skew product 7,152, input 572) and 4,171, together 28,023 | 30,000 together | `make synth KEEP_UNITS=1` |
 | Cells, calibration side, sequencer and registers | 18,349 (capture 1,183, qualifier 1,258, lane sums 2,347, statistics 2,485, loop engine with its monitor 8,775, sequencer 483, registers 1,818), each unit kept whole with its outputs buffered | under 10,000 | `make synth KEEP_UNITS=1` |
 | Cells of the calibration units against the plan's lines | capture 1,183 (700), qualifier 1,258 (800), lane sums 2,347 (1,800), statistics 2,485 (2,000), loop engine with monitor 8,775 (2,500), sequencer 483 (500), registers 1,818 (1,200) | the plan's lines | `make synth KEEP_UNITS=1` |
@@ -159,13 +159,11 @@ otherwise.
 | Calibration study, offset spurs after 40 updates, tones, full-width arithmetic | -95.4 to -102.0 dBFS | -85 dBFS | `make study` |
 | Calibration study, -6 dBFS noise, image and offset, by first-order theory from the residual mismatch, full-width arithmetic | -59.5 and -72.5 dBFS | -72 and -85 dBFS | `make study` |
 
-The whole-block figures were taken on this tree before the ID register's
-version byte changed from 0x01 to 0x10, a constant of the register block's
-read path, and before the loop engine's wide registers went behind clock
-gates. The `KEEP_UNITS=1` figures come from the current tree. The
-whole-block count keeps only the arithmetic leaf cells, so it has no figure
-by unit; the `KEEP_UNITS=1` run keeps every unit whole as well and its total
-(47,548) includes the buffers the flow puts on their outputs.
+The whole-block count keeps only the arithmetic leaf cells, so it has no
+figure by unit; the `KEEP_UNITS=1` run keeps every unit whole as well and
+its total (47,548) includes the buffers the flow puts on their outputs. The
+worst path of the whole block runs from the loop engine's program counter
+through its operand select and adder into the ALU's flag.
 
 ### Layout
 
@@ -277,7 +275,7 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | Single sweep draws move by several dB from one engine to the next: with the word-serial engine four tones got 4.4 to 8.5 dB worse (0.10 fs -6.3 dB, 0.31 fs -8.5 dB) and five got 3.0 to 13.4 dB better. | `make sweep`. At 0.10 fs, and in the skew step case at the same frequency, the word-serial engine is 5 to 8 dB worse than the full-width engine with each of three mismatch seeds (sweep table). The seeds share the window phases, so this is either the engine or the draw; the study's two arithmetics agree within 0.1 dB there, and the cause is not found. Single draws elsewhere moved both ways. |
 | The study's rule for the new update arithmetic, no case more than 1 dB worse after 40 updates, is missed for the offset spurs of five tones (+1.1 to +3.7 dB); every image figure is within 0.4 dB. | `make study STUDY_OPTIONS="--arith both"`. The old arithmetic run again with only its dither seed changed moves the same offset figures by -5.1 to +4.9 dB, and widening every width (24-bit mantissas, 22-bit operands, 10 guard bits) did not bring them closer, so we take the difference for the dither draw. Every offset stays at least 13 dB under -85 dBFS. The comparison ran before the concentration test's X gained three bits. |
 | Tones exactly on an odd multiple of fs/32 freeze the gain and skew loops. | The spread test fires within about 2e-7 fs of a multiple of fs/32, where every lane sees one value per update and first-order estimators drive the gains to their limits. Such tones lie inside the target range. |
-| The block is over its area budget: 45,990 cells against 40,000, of which the calibration side takes 18,349 against 10,000. | `make synth` and `make synth KEEP_UNITS=1`. The correction path and bank meet their 30,000 share at 28,023. The word-serial loop engine with its monitor takes 8,775 cells against a plan of 2,500, down from 12,584 for the full-width engine and monitors and from 9,361 before its wide registers went behind clock gates. By our count it holds about 670 flops (about 260 for HEALTH, GEAR, UPDATE_COUNT and the monitor and starvation counters that the register map and the monitors need, about 130 of configuration held from its named cycles, about 280 of working registers, among them the 42-bit accumulator and the two 40-bit words of the skew chain), and with the 42-bit adder and shifter, the program table and the operand selects we estimate the function at about 7,000 cells at the minimum. Only the sequencer reaches its line. |
+| The block is over its area budget: 45,867 cells against 40,000, of which the calibration side takes 18,349 against 10,000. | `make synth` and `make synth KEEP_UNITS=1`. The correction path and bank meet their 30,000 share at 28,023. The word-serial loop engine with its monitor takes 8,775 cells against a plan of 2,500, down from 12,584 for the full-width engine and monitors and from 9,361 before its wide registers went behind clock gates. By our count it holds about 670 flops (about 260 for HEALTH, GEAR, UPDATE_COUNT and the monitor and starvation counters that the register map and the monitors need, about 130 of configuration held from its named cycles, about 280 of working registers, among them the 42-bit accumulator and the two 40-bit words of the skew chain), and with the 42-bit adder and shifter, the program table and the operand selects we estimate the function at about 7,000 cells at the minimum. Only the sequencer reaches its line. |
 | The statistics-side units and the register block are over their lines of the area plan: capture 1,183 against 700, qualifier 1,258 against 800, lane sums 2,347 against 1,800, statistics 2,531 against 2,000, registers 1,819 against 1,200. | `make synth KEEP_UNITS=1`, each count with the buffers on the kept unit's outputs. *Pecos-TIADC design description*, Area of the statistics side, counts what each function costs at the minimum: about 1,950 for the lane sums, 800 for the capture, 1,000 for the qualifier, 1,600 for the statistics engine and 1,170 for the registers. No feature was dropped. |
 | Two oracle cases exceed the correction path's own -82 dBFS image share: every lane at ±1 ps in ++-- pairs at 0.40 fs gives -78.7 dBFS and alternating at 0.40 fs -81.4 dBFS, with ideal coefficients. | The differentiator works on the skewed stream, which leaves a second-order term, and its flatness error peaks at the band edge. Both stay under the -72 dBFS target. Listed in `dv/tests/known_issues.txt`. |
 | A legal period-4 pattern of gains, skews and ±31 LSB offsets leaves a -94.9 dBFS offset spur at fs/2 with host-loaded ideal coefficients, against the path's -95 dBFS share. | `make test` (oracle case `period4_offsets`, listed). The truncated gain rows lose 0 to 2.2 units of 2^-6 LSB depending on the lane's Booth digits, and the rounding of dr adds a bias that follows the lane's skew. The offset loop absorbs both in TRACK. |
