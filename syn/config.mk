@@ -7,7 +7,13 @@ SYNTH_TOP ?= tic_top
 export PLATFORM = asap7
 export DESIGN_NAME = $(SYNTH_TOP)
 export DESIGN_NICKNAME = tic
-export VERILOG_FILES = $(addprefix $(TIC_ROOT)/,$(filter %.sv %.v,$(shell sed -e 's://.*::' $(TIC_ROOT)/rtl/tic_rtl.f)))
+
+# A unit with interface ports is laid out through its wrapper in syn/units
+# (TOP=tic_<unit>_layout), because slang takes no interface port on the top
+# module. The wrapper only ties the interfaces to flat ports, so the unit
+# sees the same config and SDC as every other run.
+TIC_FILE_LISTS := $(TIC_ROOT)/rtl/tic_rtl.f $(wildcard $(TIC_ROOT)/syn/units/$(SYNTH_TOP).f)
+export VERILOG_FILES = $(addprefix $(TIC_ROOT)/,$(filter %.sv %.v,$(shell sed -e 's://.*::' $(TIC_FILE_LISTS))))
 export SDC_FILE = $(TIC_ROOT)/syn/constraint.sdc
 
 # Front end and mapping

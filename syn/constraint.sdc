@@ -14,7 +14,8 @@ set data_outputs [all_outputs]
 # Before clock tree synthesis the two are the same. Counted from the port, the
 # 0.5 ns insertion delay of the tree would call for hold buffers on every
 # input and take the same time from every output path. A unit laid out alone
-# has no such register and counts from the port.
+# counts from the port. The qualifier and the input stage have an adc_valid
+# port of their own, so we tell the block by its name.
 set reference [get_pins -quiet {u_datapath/u_input/valid*/CLK}]
 if {![llength $reference]} {
   # The same flop in a flat netlist, or with the units kept
@@ -22,7 +23,7 @@ if {![llength $reference]} {
 }
 if {[llength $reference]} {
   set reference_pin [list -reference_pin [lindex $reference 0]]
-} elseif {[llength [get_ports -quiet adc_valid]]} {
+} elseif {![info exists ::env(DESIGN_NAME)] || $::env(DESIGN_NAME) eq "tic_top"} {
   error "constraint.sdc: no clock pin of the input register for the port delays"
 } else {
   set reference_pin {}

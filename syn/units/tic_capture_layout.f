@@ -1,0 +1,1 @@
+syn/units/tic_capture_layout.sv

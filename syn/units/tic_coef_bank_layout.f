@@ -1,0 +1,1 @@
+syn/units/tic_coef_bank_layout.sv

@@ -1,0 +1,1 @@
+syn/units/tic_lane_sums_layout.sv

@@ -1,0 +1,1 @@
+syn/units/tic_loop_layout.sv

@@ -1,0 +1,1 @@
+syn/units/tic_qualifier_layout.sv

@@ -1,0 +1,1 @@
+syn/units/tic_regs_layout.sv

@@ -1,0 +1,1 @@
+syn/units/tic_seq_layout.sv

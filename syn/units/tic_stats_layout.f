@@ -1,0 +1,1 @@
+syn/units/tic_stats_layout.sv
