@@ -13,9 +13,7 @@ set data_outputs [all_outputs]
 # delays count from the clock at our input register instead of the clock port.
 # Before clock tree synthesis the two are the same. Counted from the port, the
 # 0.5 ns insertion delay of the tree would call for hold buffers on every
-# input and take the same time from every output path. A unit laid out alone
-# counts from the port. The qualifier and the input stage have an adc_valid
-# port of their own, so we tell the block by its name.
+# input and take the same time from every output path.
 set reference [get_pins -quiet {u_datapath/u_input/valid*/CLK}]
 if {![llength $reference]} {
   # The same flop in a flat netlist, or with the units kept
@@ -26,7 +24,27 @@ if {[llength $reference]} {
 } elseif {![info exists ::env(DESIGN_NAME)] || $::env(DESIGN_NAME) eq "tic_top"} {
   error "constraint.sdc: no clock pin of the input register for the port delays"
 } else {
-  set reference_pin {}
+  # A unit laid out alone has no such register, but its neighbours hang on
+  # the same tree, so we count from a flop of its own. We take one on the
+  # clock net that feeds most of its flops, because after clock tree
+  # synthesis most flops sit near that flop's latency. Counted from the port,
+  # the lane sums need more hold buffers than the flow may insert. The
+  # qualifier and the input stage have an adc_valid port of their own, so we
+  # tell the block by its name above.
+  set flops_by_net [dict create]
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    dict lappend flops_by_net [get_full_name [get_nets -of_objects $pin]] [get_full_name $pin]
+  }
+  set reference_flops {}
+  dict for {net flops} $flops_by_net {
+    if {[llength $flops] > [llength $reference_flops]} {
+      set reference_flops $flops
+    }
+  }
+  if {![llength $reference_flops]} {
+    error "constraint.sdc: no flop in the unit for the port delays"
+  }
+  set reference_pin [list -reference_pin [get_pins [lindex [lsort $reference_flops] 0]]]
 }
 
 # The sub-ADC array, the radio controller and the APB fabric launch every
