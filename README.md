@@ -91,7 +91,7 @@ coefficients from them.
 | `dv/study/` | Double-precision calibration loop study |
 | `dv/mutants/` | Mutant table, draw script and runner |
 | `dv/coverage/` | Coverage report script, its Verilator configuration and the exclusions |
-| `syn/` | OpenROAD-flow-scripts configuration and SDC for ASAP7, the layout report scripts, and in `syn/gls/` the gate-level testbench with its RAM macro model |
+| `syn/` | OpenROAD-flow-scripts configuration and SDC for ASAP7, the layout report scripts, in `syn/units/` the flat-port wrappers for unit layouts, and in `syn/gls/` the gate-level testbench with its RAM macro model |
 | `lint/` | Verilator and slang configuration with waivers |
 
 ## Building and testing
@@ -116,7 +116,7 @@ which is what `.ci/run` runs after installing what it needs.
 | `make mutants` | The planted-fault table against its tests |
 | `make coverage` | Line and branch coverage of the RTL over both test lists, and every cover point, against the known issues |
 | `make synth` | ASAP7 synthesis of `tic_top` (or `TOP=<unit>`), slack at the slow corner; `KEEP_UNITS=1` keeps every unit whole for cells by unit |
-| `make pnr` | ASAP7 layout of `tic_top` (or `TOP=<unit>`) through routing, its figures and the sign-off check (outside CI) |
+| `make pnr` | ASAP7 layout of `TOP=<unit>` (or `tic_top`) through routing, its figures and the sign-off check (outside CI) |
 | `make gls` | The synthesized `tic_top` in Icarus from an unknown start: reset, register accesses and the correction path (outside CI) |
 | `make study` | Calibration algorithm study (outside CI) |
 
@@ -153,7 +153,7 @@ otherwise.
 | Cells, correction path and bank | 23,852 (lane 6,368, differentiator 9,760, skew product 7,152, input 572) and 4,171, together 28,023 | 30,000 together | `make synth KEEP_UNITS=1` |
 | Cells, calibration side, sequencer and registers | 18,982 (capture 1,183, qualifier 1,258, lane sums 2,347, statistics 2,531, loop engine with its monitor 9,361, sequencer 483, registers 1,819), each unit kept whole with its outputs buffered | under 10,000 | `make synth KEEP_UNITS=1` |
 | Cells of the calibration units against the plan's lines | capture 1,183 (700), qualifier 1,258 (800), lane sums 2,347 (1,800), statistics 2,531 (2,000), loop engine with monitor 9,361 (2,500), sequencer 483 (500), registers 1,819 (1,200) | the plan's lines | `make synth KEEP_UNITS=1` |
-| Layout of the whole block | not finished: placed with its clock tree at +34.1 ps setup and +0.30 ps hold, -19.5 ps setup and -4.8 ps hold after global routing, stopped in the first pass of detailed routing (7,827 violations at 90 %) | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr` (table below) |
+| Layout, unit by unit | the lane, differentiator and skew product units meet sign-off (table below); the coefficient bank was stopped in its first detailed-routing pass; the other units of the calibration side, the register block, the sequencer and the input stage are not laid out | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr TOP=<unit>` (table below) |
 | Calibration study, old against new update arithmetic, 40 updates, ten tones and noise | image within +0.4 dB in every case; offset up to 3.7 dB worse in five tones (listed) | no case more than 1 dB worse | `make study STUDY_OPTIONS="--arith both"` |
 | Calibration study, image spurs after 40 updates (mean of 31 to 40), tones, full-width arithmetic | -74.0 to -55.6 dBFS | -72 dBFS | `make study` |
 | Calibration study, offset spurs after 40 updates, tones, full-width arithmetic | -95.4 to -102.0 dBFS | -85 dBFS | `make study` |
@@ -167,31 +167,53 @@ and its total (48,181) includes the buffers the flow puts on their outputs.
 
 ### Layout
 
-`make pnr` lays out the whole block, and from the same configuration and SDC
-single units with flat ports (`make pnr TOP=<unit>`). Sign-off asks for
-every net routed, no router DRC violation and no negative setup or hold
-slack at WC and BC. Cells count every standard-cell instance in the flow's
-report.
+The release is laid out unit by unit. `make pnr TOP=<unit>` takes one unit
+through the stock flow with the block's own configuration and SDC
+(`syn/config.mk`, `syn/constraint.sdc`). A unit with flat ports is laid out
+as it is. A unit with interface ports goes through its wrapper in
+`syn/units` (`TOP=tic_<unit>_layout`), which ties every interface to flat
+ports and holds nothing else, and the configuration adds the wrapper's file
+list when `TOP` names it. Sign-off asks for every net routed, no router DRC
+violation and no negative setup or hold slack at WC and BC. Cells are
+standard cells without tap and fill cells.
 
 | Run | Cells | Core area | Utilisation | Setup WC | Hold BC | Power WC | DRC | Antenna | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| `tic_top` before the word-serial engine, after clock tree synthesis | 53,862 and 2 macros | 17,869.5 µm² | 47.3 % | +34.1 ps | +0.30 ps | 166 mW | not routed | not routed | not routed |
-| Same run after global routing, without timing repair | 53,862 and 2 macros | 17,869.5 µm² | 47.3 % | -19.5 ps | -4.8 ps | 169 mW | 7,827 in the first detailed pass at 90 % | 0 after global routing | not finished |
-| `tic_lane` (one of 16), before the shared tree | 733 | 191.1 µm² | 47.7 % | +827.7 ps | +14.7 ps | 0.140 mW | 0 | 0 | 0 |
-| `tic_skew_diff` (one of 16), before the shared tree | 952 | 239.3 µm² | 50.6 % | +818.7 ps | +36.0 ps | 0.643 mW | 0 | 0 | 0 |
-| `tic_skew_mac` (one of 16), before the shared tree | 801 | 206.3 µm² | 47.6 % | +820.0 ps | +18.6 ps | 0.153 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_lane` (one of 16) | 454 | 131.0 µm² | 51.3 % | +487.7 ps | +38.7 ps | 0.172 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_skew_diff` (one of 16) | 754 | 207.9 µm² | 52.6 % | +691.0 ps | +37.8 ps | 0.771 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_skew_mac` (one of 16) | 492 | 154.9 µm² | 48.9 % | +445.7 ps | +38.2 ps | 0.184 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_coef_bank_layout`, stopped in detailed routing | 4,838 after clock tree synthesis | 1,581.7 µm² | 51.8 % | +123.1 ps after global routing, worst of both corners | +25.2 ps after global routing, worst of both corners | 1.57 mW, flow's estimate after global routing | 2,235 at 80 % of the first pass | 0 after global routing | not finished |
+| `make pnr TOP=tic_lane_sums_layout`, stopped in detailed routing | 3,294 after clock tree synthesis | 965.8 µm² | 55.1 % | +810.4 ps after global routing, worst of both corners | +32.1 ps after global routing, worst of both corners | 0.92 mW, flow's estimate after global routing | 60 at 70 % of the third pass | 0 after global routing | not finished |
 
-The whole block is past 40,000 cells and its detailed route takes hours on
-four cores. Its second run took the block as it stood before the word-serial
-engine (the keep policy of every module, 51,720 cells from `make synth`) and
-was stopped in the first pass of detailed routing, after 58 minutes at about
-15.6 GB, to free the machine for the sign-off checks of this release. Its
-figures come from the flow's own reports after clock tree synthesis and after
-global routing, which the report script does not read because the run did
-not finish. The flow repairs timing after clock tree synthesis only, so the
-small negative slacks after global routing were never repaired. The three
-lane units were laid out alone, before the correction stages took the shared
-carry-save tree, and met sign-off then; they were not laid out again.
+Each row is one run on this tree. The rows of the finished runs give the
+figures that `syn/pnr_report.py` printed. The three correction-path units
+meet sign-off, setup at BC and hold at WC included. Sixteen of each, with
+the input stage and the stage registers of `tic_datapath`, make up the
+correction path, which is not laid out whole. The coefficient bank and the
+lane sums were stopped in detailed routing on two cores of the loaded
+machine, to close the release. The bank had run 30 minutes and stood at 80 %
+of the first pass, and the lane sums 42 minutes, at 70 % of the third pass
+with 60 violations. Their rows give the flow's own figures after global
+routing, which the report script does not read. Both had met timing through
+global routing with no overflow. The qualifier, capture unit, sequencer,
+register block, statistics engine, input stage (`tic_input`) and loop engine
+have their wrappers or flat ports but no layout yet.
+
+Two settings came with the unit runs, and both apply to the block as well.
+A unit has no input register of the block, so its port delays count from the
+clock at one of its own flops, the first by name on the clock net that feeds
+most of them, because the units around it hang on the same tree. Counted
+from the clock port, the lane sums needed more hold buffers than the flow
+may insert (546 endpoints at up to -198 ps after clock tree synthesis). The
+pins go on the left and right edges, inputs and outputs apart, unless either
+group needs more than 90 % of the M4 tracks of one edge at two-track
+spacing. Many units have more ports than that (the coefficient bank drives
+606 outputs from a core 42 µm high), and the pin placer then spreads them
+over all four edges.
+
+Two earlier layouts of the whole block, both before the word-serial engine,
+did not finish detailed routing on this machine (the second was stopped
+after 58 minutes in its first pass, with 7,827 violations at 90 %).
 
 `make gls` runs the synthesized `tic_top` in Icarus from an unknown state
 through reset, four register accesses and 400 words of the correction path
@@ -286,10 +308,10 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | Mutant M87 survives every test tried. | It corrupts the concentration test's class shift of BQ, which is non-zero only for block averages of s0 - s1 above about 700 half-LSB; no test yet decides the concentration test near its threshold with block sums that large. Listed in `dv/tests/known_issues.txt`; it needs a directed unit-bench case or a proof. |
 | The lane-mean assertion on committed gains and skews covers only loops that learned without a clamped lane. | After a clamp that follows the zero-sum step the lane mean may legitimately leave ±16 LSB, as the calibration algorithm allows. |
 | The area savings depend on the flow keeping the arithmetic leaf modules. | The kept full-adder, majority, compressor, Booth row and tree modules are mapped one by one; flattened, the flow's final mapping would rebuild the chains as fast adders. |
-| `make synth TOP=<unit>` works only for `tic_top` and for units with flat ports. | slang refuses a top module with interface ports. Unit counts come from the `KEEP_UNITS=1` run of `tic_top`. |
+| `make synth TOP=<unit>` and `make pnr TOP=<unit>` take a unit with interface ports only through its wrapper (`TOP=tic_<unit>_layout`). | slang refuses a top module with interface ports. Unit counts come from the `KEEP_UNITS=1` run of `tic_top`. |
 | `$isunknown` checks in the bound checkers cannot fire in Verilator. | Verilator models two states. Unknown values are covered by the random initial state of every test instead. |
 | The capture spacing is proved at the unit's ports only with every word qualified. | The candidates have no port; the schedule never depends on the word flags, and the checker's `candidate_spacing` checks every candidate in every test. |
 | The bounded-wait proof of the register block assumes that the bank's read port is free at least once every 64 cycles. | The interface specification bounds the CRC walks and the statistics reads but not the loop engine's bank reads; the bound checker's twin of the property runs in every test. |
-| `make pnr` of the whole block has not finished routing, so it has no routed timing, power, DRC, antenna or unrouted-net figures. Its best figures are +34.1 ps setup and +0.30 ps hold after clock tree synthesis, and -19.5 ps setup and -4.8 ps hold after global routing. | Two attempts, both on the block before the word-serial engine (68,562 and 53,862 cells in layout); the second was stopped in the first pass of detailed routing after 58 minutes with 7,827 violations at 90 %, to free the machine's memory for the release's sign-off checks. The units laid out alone meet sign-off, but only the three lane units, before the shared tree, and none with interface ports. |
+| The release has routed sign-off figures for only part of the block: the lane, differentiator and skew product units. The coefficient bank's layout did not finish, the lane sums, qualifier, capture unit, sequencer, register block, statistics engine, input stage and loop engine have not been laid out, and the correction path's stage registers outside the lane units have no layout of their own. | `make pnr TOP=<unit>`, one unit at a time on two cores. Detailed routing of the coefficient bank (4,838 cells, 638 ports) ran 30 minutes on the loaded machine and stood at 80 % of its first pass with 2,235 violations when it was stopped, so the remaining units could run. Its clock tree and global routing had met timing (+123.1 ps setup, +25.2 ps hold, no overflow). The whole block's own layouts did not finish detailed routing either (Layout). |
 | `make gls` was not run on this release, and it does not reach the calibration side beyond its reset. | It passed on the block before the word-serial engine. The test runs in FREEZE with zero coefficients; an accumulation of 2^12 windows is about 200,000 cycles, several hours in Icarus at this size. |
 | Coverage leaves 5 lines and branch arms unhit: the two returns and two conditions of the ALU's 20-bit and 40-bit saturation functions and the first arm of the loop's gear shift function. | `make coverage`. Each is taken in every update that learns (the loop unit bench compares every result with the model), but Verilator counts no hit on a `return` inside a function. None of the five has an exclusion. |
