@@ -153,7 +153,7 @@ otherwise.
 | Cells, correction path and bank | 23,852 (lane 6,368, differentiator 9,760, skew product 7,152, input 572) and 4,171, together 28,023 | 30,000 together | `make synth KEEP_UNITS=1` |
 | Cells, calibration side, sequencer and registers | 18,982 (capture 1,183, qualifier 1,258, lane sums 2,347, statistics 2,531, loop engine with its monitor 9,361, sequencer 483, registers 1,819), each unit kept whole with its outputs buffered | under 10,000 | `make synth KEEP_UNITS=1` |
 | Cells of the calibration units against the plan's lines | capture 1,183 (700), qualifier 1,258 (800), lane sums 2,347 (1,800), statistics 2,531 (2,000), loop engine with monitor 9,361 (2,500), sequencer 483 (500), registers 1,819 (1,200) | the plan's lines | `make synth KEEP_UNITS=1` |
-| Layout, unit by unit | the lane, differentiator and skew product units meet sign-off (table below); the coefficient bank was stopped in its first detailed-routing pass; the other units of the calibration side, the register block, the sequencer and the input stage are not laid out | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr TOP=<unit>` (table below) |
+| Layout, unit by unit | The lane, differentiator and skew product units meet sign-off. The coefficient bank and the lane sums were stopped in detailed routing, and the other units are not laid out (table below). | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr TOP=<unit>` (table below) |
 | Calibration study, old against new update arithmetic, 40 updates, ten tones and noise | image within +0.4 dB in every case; offset up to 3.7 dB worse in five tones (listed) | no case more than 1 dB worse | `make study STUDY_OPTIONS="--arith both"` |
 | Calibration study, image spurs after 40 updates (mean of 31 to 40), tones, full-width arithmetic | -74.0 to -55.6 dBFS | -72 dBFS | `make study` |
 | Calibration study, offset spurs after 40 updates, tones, full-width arithmetic | -95.4 to -102.0 dBFS | -85 dBFS | `make study` |
@@ -312,6 +312,6 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | `$isunknown` checks in the bound checkers cannot fire in Verilator. | Verilator models two states. Unknown values are covered by the random initial state of every test instead. |
 | The capture spacing is proved at the unit's ports only with every word qualified. | The candidates have no port; the schedule never depends on the word flags, and the checker's `candidate_spacing` checks every candidate in every test. |
 | The bounded-wait proof of the register block assumes that the bank's read port is free at least once every 64 cycles. | The interface specification bounds the CRC walks and the statistics reads but not the loop engine's bank reads; the bound checker's twin of the property runs in every test. |
-| The release has routed sign-off figures for only part of the block: the lane, differentiator and skew product units. The coefficient bank's layout did not finish, the lane sums, qualifier, capture unit, sequencer, register block, statistics engine, input stage and loop engine have not been laid out, and the correction path's stage registers outside the lane units have no layout of their own. | `make pnr TOP=<unit>`, one unit at a time on two cores. Detailed routing of the coefficient bank (4,838 cells, 638 ports) ran 30 minutes on the loaded machine and stood at 80 % of its first pass with 2,235 violations when it was stopped, so the remaining units could run. Its clock tree and global routing had met timing (+123.1 ps setup, +25.2 ps hold, no overflow). The whole block's own layouts did not finish detailed routing either (Layout). |
+| The release has routed sign-off figures for only part of the block: the lane, differentiator and skew product units. The layouts of the coefficient bank and the lane sums did not finish, the qualifier, capture unit, sequencer, register block, statistics engine, input stage and loop engine have not been laid out, and the correction path's stage registers outside the lane units have no layout of their own. | `make pnr TOP=<unit>`, one unit at a time on two cores of a loaded machine. Detailed routing took most of the time: the coefficient bank (4,838 cells, 638 ports) stood at 80 % of its first pass with 2,235 violations after 30 minutes, and the lane sums (3,294 cells, 761 ports) had 60 violations at 70 % of its third pass after 42 minutes, when they were stopped. Both had met timing through global routing with no overflow. The whole block's own layouts did not finish detailed routing either (Layout). |
 | `make gls` was not run on this release, and it does not reach the calibration side beyond its reset. | It passed on the block before the word-serial engine. The test runs in FREEZE with zero coefficients; an accumulation of 2^12 windows is about 200,000 cycles, several hours in Icarus at this size. |
 | Coverage leaves 5 lines and branch arms unhit: the two returns and two conditions of the ALU's 20-bit and 40-bit saturation functions and the first arm of the loop's gear shift function. | `make coverage`. Each is taken in every update that learns (the loop unit bench compares every result with the model), but Verilator counts no hit on a `return` inside a function. None of the five has an exclusion. |
