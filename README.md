@@ -142,19 +142,19 @@ otherwise.
 | Measured spurs against first-order theory from the residual mismatch | 19 of 19 cases agree | 10 % + -106 dBFS | `make sweep` |
 | Corner cases on the RTL: tone on 3·fs/16, at 0.49 fs, 0.5 ps skew step, receive gaps with AGC steps, clipping bursts, power cycle | freezes, exact holds and restore as specified | | `make sweep`; `make test` runs t0.13 and clip |
 | Tone 101 kHz above fs/16 | offset loop frozen, skew residual -7.5 dB | 20 dB (the case's own check) | `make sweep` (listed) |
-| Line and branch coverage of the RTL over the test lists | 99.9 % of 1,940 lines and 99.6 % of 801 branches, every cover point hit | 90 % | `make coverage` |
+| Line and branch coverage of the RTL over the test lists | 100.0 % of 1,931 lines and 100.0 % of 800 branches, every cover point hit | 90 % | `make coverage` |
 | Image spurs with ideal coefficients, -1 dBFS tones 0.02 to 0.40 fs | -104.0 to -87.2 dBFS | path share -82, target -72 dBFS | `make test` (oracle) |
 | Offset spurs with ideal coefficients, tones | -107.2 to -105.6 dBFS | path share -95, target -85 dBFS | `make test` (oracle) |
 | Image and offset spurs with ideal coefficients, -6 dBFS noise | -101.4 and -106.6 dBFS (residual fit) | -82 and -95 dBFS | `make test` (oracle) |
 | Image spurs with every lane at the range edge, ideal coefficients | -82.4 (alternating, 0.38 fs), -81.4 (alternating, 0.40 fs), -78.7 dBFS (pairs, 0.40 fs) | path share -82 dBFS | `make test` (oracle, two listed known issues) |
 | Formal proofs: bank commit and active copy, frozen coefficients at the bank, APB completer, register writes and holds, interrupt registers, bounded APB wait, sequencer mode changes and exclusions, capture schedule, the loop engine's frozen write-back and zero-sum fill | 12 of 12 property sets proved (k-induction at depth 2 to 6, or pdr; each of the five loop engine sets assumes only layers that other sets prove), every cover reached (the loop engine's from states that meet its invariants) | | `make formal` |
-| Planted faults | 49 rows: 45 killed (M83 and M87 on the loop unit bench), 3 proved equivalent by miters that the runner runs (M43, M62, M65), 1 waived as equivalent (M13), no survivor; the full run of the table gave 43 killed before M83 and M87 moved to the unit bench, and each of them was then run alone by the same runner | at most 2 waived | `make mutants` |
+| Planted faults | 49 rows: 45 killed (M83 and M87 on the loop unit bench), 3 proved equivalent by miters that the runner runs (M43, M62, M65), 1 waived as equivalent (M13), no survivor | at most 2 waived | `make mutants` |
 | Cells, whole block | 45,867, only the arithmetic bit cells, rows and trees kept | under 40,000 | `make synth` |
 | Worst setup slack at the slow corner | +195.3 ps (+195.3 ps register to register) | 0 | `make synth` |
 | Cells, correction path and bank | 23,852 (lane 6,368, differentiator 9,760, skew product 7,152, input 572) and 4,171, together 28,023 | 30,000 together | `make synth KEEP_UNITS=1` |
 | Cells, calibration side, sequencer and registers | 18,349 (capture 1,183, qualifier 1,258, lane sums 2,347, statistics 2,485, loop engine with its monitor 8,775, sequencer 483, registers 1,818), each unit kept whole with its outputs buffered | under 10,000 | `make synth KEEP_UNITS=1` |
 | Cells of the calibration units against the plan's lines | capture 1,183 (700), qualifier 1,258 (800), lane sums 2,347 (1,800), statistics 2,485 (2,000), loop engine with monitor 8,775 (2,500), sequencer 483 (500), registers 1,818 (1,200) | the plan's lines | `make synth KEEP_UNITS=1` |
-| Layout, unit by unit | The lane, differentiator and skew product units meet sign-off. The coefficient bank and the lane sums were stopped in detailed routing, and the other units are not laid out (table below). | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr TOP=<unit>` (table below) |
+| Layout, unit by unit | The lane, differentiator, skew product, input stage and sequencer units meet sign-off. The coefficient bank and the lane sums were stopped in detailed routing, and the other units are not laid out (table below). | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr TOP=<unit>` (table below) |
 | Calibration study, old against new update arithmetic, 40 updates, ten tones and noise, with the study's earlier timing (accumulations 520 words apart, skews within ±2048, every step limited to STEP_MAX alone) | image within +0.4 dB in every case; offset up to 3.7 dB worse in five tones (listed) | no case more than 1 dB worse | `make study STUDY_OPTIONS="--arith both"` |
 | Calibration study, image spurs after 40 updates (mean of 31 to 40), tones, full-width arithmetic, earlier timing | -74.0 to -55.6 dBFS | -72 dBFS | `make study` |
 | Calibration study, offset spurs after 40 updates, tones, full-width arithmetic, earlier timing | -95.4 to -102.0 dBFS | -85 dBFS | `make study` |
@@ -183,24 +183,29 @@ standard cells without tap and fill cells.
 | `make pnr TOP=tic_lane` (one of 16) | 454 | 131.0 µm² | 51.3 % | +487.7 ps | +38.7 ps | 0.172 mW | 0 | 0 | 0 |
 | `make pnr TOP=tic_skew_diff` (one of 16) | 754 | 207.9 µm² | 52.6 % | +691.0 ps | +37.8 ps | 0.771 mW | 0 | 0 | 0 |
 | `make pnr TOP=tic_skew_mac` (one of 16) | 492 | 154.9 µm² | 48.9 % | +445.7 ps | +38.2 ps | 0.184 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_input` | 955 | 230.2 µm² | 60.8 % | +1,409.7 ps | +22.2 ps | 0.138 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_seq_layout` | 675 | 168.7 µm² | 56.0 % | +532.1 ps | +0.3 ps | 0.447 mW | 0 | 0 | 0 |
 | `make pnr TOP=tic_coef_bank_layout`, stopped in detailed routing | 4,838 after clock tree synthesis | 1,581.7 µm² | 51.8 % | +123.1 ps after global routing, worst of both corners | +25.2 ps after global routing, worst of both corners | 1.57 mW, flow's estimate after global routing | 2,235 at 80 % of the first pass | 0 after global routing | not finished |
 | `make pnr TOP=tic_lane_sums_layout`, stopped in detailed routing | 3,294 after clock tree synthesis | 965.8 µm² | 55.1 % | +810.4 ps after global routing, worst of both corners | +32.1 ps after global routing, worst of both corners | 0.92 mW, flow's estimate after global routing | 60 at 70 % of the third pass | 0 after global routing | not finished |
 
-Each row is one run on this release, before the loop engine's clock gates
-and the single Booth row instance of the lane and skew product units (which
-left their `make synth` counts unchanged). The rows of the finished runs give the
-figures that `syn/pnr_report.py` printed. The three correction-path units
-meet sign-off, setup at BC and hold at WC included. Sixteen of each, with
-the input stage and the stage registers of `tic_datapath`, make up the
-correction path, which is not laid out whole. The coefficient bank and the
+Each row is one run on this release. The input stage and sequencer ran on
+the final tree, the others before the loop engine's clock gates and the
+single Booth row instance of the lane and skew product units (which left
+their `make synth` counts unchanged). The rows of the finished runs give the
+figures that `syn/pnr_report.py` printed. The three correction-path units,
+the input stage and the sequencer meet sign-off, setup at BC and hold at WC
+included, the sequencer's hold by only +0.3 ps at both corners. Sixteen
+of each correction-path unit, with the input stage and the stage registers
+of `tic_datapath`, make up the correction path, which is not laid out
+whole. The coefficient bank and the
 lane sums were stopped in detailed routing on two cores of the loaded
 machine, to close the release. The bank had run 30 minutes and stood at 80 %
 of the first pass, and the lane sums 42 minutes, at 70 % of the third pass
 with 60 violations. Their rows give the flow's own figures after global
 routing, which the report script does not read. Both had met timing through
-global routing with no overflow. The qualifier, capture unit, sequencer,
-register block, statistics engine, input stage (`tic_input`) and loop engine
-have their wrappers or flat ports but no layout yet.
+global routing with no overflow. The qualifier, capture unit, register
+block, statistics engine and loop engine have their wrappers but no layout
+yet.
 
 Two settings came with the unit runs, and both apply to the block as well.
 A unit has no input register of the block, so its port delays count from the
@@ -326,6 +331,5 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | `$isunknown` checks in the bound checkers cannot fire in Verilator. | Verilator models two states. Unknown values are covered by the random initial state of every test instead. |
 | The capture spacing is proved at the unit's ports only with every word qualified. | The candidates have no port; the schedule never depends on the word flags, and the checker's `candidate_spacing` checks every candidate in every test. |
 | The bounded-wait proof of the register block assumes that the bank's read port is free at least once every 64 cycles. | The interface specification bounds the CRC walks and the statistics reads but not the loop engine's bank reads; the bound checker's twin of the property runs in every test. |
-| The release has routed sign-off figures for only part of the block: the lane, differentiator and skew product units. The layouts of the coefficient bank and the lane sums did not finish, the qualifier, capture unit, sequencer, register block, statistics engine, input stage and loop engine have not been laid out, and the correction path's stage registers outside the lane units have no layout of their own. | `make pnr TOP=<unit>`, one unit at a time on two cores of a loaded machine. Detailed routing took most of the time: the coefficient bank (4,838 cells, 638 ports) stood at 80 % of its first pass with 2,235 violations after 30 minutes, and the lane sums (3,294 cells, 761 ports) had 60 violations at 70 % of its third pass after 42 minutes, when they were stopped. Both had met timing through global routing with no overflow. The whole block's own layouts did not finish detailed routing either (Layout). |
+| The release has routed sign-off figures for only part of the block: the lane, differentiator, skew product, input stage and sequencer units. The layouts of the coefficient bank and the lane sums did not finish, the qualifier, capture unit, register block, statistics engine and loop engine have not been laid out, and the correction path's stage registers outside the lane units have no layout of their own. | `make pnr TOP=<unit>`, one unit at a time on two cores of a loaded machine. Detailed routing took most of the time: the coefficient bank (4,838 cells, 638 ports) stood at 80 % of its first pass with 2,235 violations after 30 minutes, and the lane sums (3,294 cells, 761 ports) had 60 violations at 70 % of its third pass after 42 minutes, when they were stopped. Both had met timing through global routing with no overflow. The whole block's own layouts did not finish detailed routing either (Layout). |
 | `make gls` does not reach the calibration side beyond its reset. | The test runs in FREEZE with zero coefficients; an accumulation of 2^12 windows is about 200,000 cycles, several hours in Icarus at this size. |
-| Coverage leaves 5 lines and branch arms unhit: the two returns and two conditions of the ALU's 20-bit and 40-bit saturation functions and the first arm of the loop's gear shift function. | `make coverage`. Each is taken in every update that learns (the loop unit bench compares every result with the model), but Verilator counts no hit on a `return` inside a function. None of the five has an exclusion. |
