@@ -627,8 +627,9 @@ Formal proofs
 
 ``make formal`` proves properties of single units with SymbiYosys, reading
 the RTL through Yosys's ``read_slang`` front end. Each property set in
-``dv/formal`` has a harness that instantiates its unit through a thin
-wrapper with flat ports (slang refuses a top module with interface ports),
+``dv/formal`` has a harness that instantiates its unit through the thin
+wrapper with flat ports that its layout uses (``syn/units``, because slang
+refuses a top module with interface ports),
 leaves the unit's inputs free and states what the neighbouring units
 guarantee as assumptions. The three sets of the register block (``regs``,
 ``regs_irq`` and ``regs_wait``) share one harness, which connects the

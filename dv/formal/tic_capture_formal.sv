@@ -30,7 +30,26 @@ module tic_capture_formal
   logic [WindowHeads-1:0][TapWidth-1:0] window_head;
   logic [ClipCountWidth-1:0] clip_count;
 
-  tic_capture_flat u_dut (.*);
+  tic_capture_layout u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .log_windows(log_windows),
+      .qual_level(qual_level),
+      .ctrl_track(track),
+      .ctrl_soft_reset(soft_reset),
+      .ctrl_acc_start(acc_start),
+      .word_qualified(qualified),
+      .word_window_ok(window_ok),
+      .word_sample(sample),
+      .word_clip(clip),
+      .word_counted(counted),
+      .window_start(window_start),
+      .window_first(window_first),
+      .window_last(window_last),
+      .window_shift(window_shift),
+      .window_head(window_head),
+      .clip_count(clip_count)
+  );
 
   // Every word qualified, chosen by the solver and held. Candidates have no
   // port, but the schedule never depends on the word flags, so with every

@@ -34,24 +34,24 @@ module tic_coef_bank_formal
   logic [NumLanes-1:0][GainWidth-1:0] coef_gain;
   logic [NumLanes-1:0][SkewWidth-1:0] coef_skew;
 
-  tic_coef_bank_flat u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (wr_en),
-      .wr_kind    (wr_kind),
-      .wr_lane    (wr_lane),
-      .wr_data    (wr_data),
-      .rd_active  (probe_active),
-      .rd_kind    (probe_kind),
-      .rd_lane    (probe_lane),
-      .rd_data    (rd_data),
-      .commit     (commit),
-      .reload     (reload),
-      .bypass     (bypass),
-      .busy       (busy),
-      .coef_offset(coef_offset),
-      .coef_gain  (coef_gain),
-      .coef_skew  (coef_skew)
+  tic_coef_bank_layout u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bank_wr_en    (wr_en),
+      .bank_wr_kind  (wr_kind),
+      .bank_wr_lane  (wr_lane),
+      .bank_wr_data  (wr_data),
+      .bank_rd_active(probe_active),
+      .bank_rd_kind  (probe_kind),
+      .bank_rd_lane  (probe_lane),
+      .bank_rd_data  (rd_data),
+      .bank_commit   (commit),
+      .bank_reload   (reload),
+      .bank_bypass   (bypass),
+      .bank_busy     (busy),
+      .coef_offset   (coef_offset),
+      .coef_gain     (coef_gain),
+      .coef_skew     (coef_skew)
   );
 
   // History

@@ -13,7 +13,7 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-read_slang --compat=vcs tic_pkg.sv tic_bank_if.sv tic_coef_if.sv tic_clock_gate.sv tic_coef_bank.sv tic_coef_bank_flat.sv tic_frozen_formal.sv --top tic_frozen_formal
+read_slang --compat=vcs tic_pkg.sv tic_bank_if.sv tic_coef_if.sv tic_clock_gate.sv tic_coef_bank.sv tic_coef_bank_layout.sv tic_frozen_formal.sv --top tic_frozen_formal
 prep -top tic_frozen_formal
 simplemap t:$logic_and
 opt_expr
@@ -27,5 +27,5 @@ rtl/tic_bank_if.sv
 rtl/tic_coef_if.sv
 rtl/tic_clock_gate.sv
 rtl/tic_coef_bank.sv
-dv/formal/tic_coef_bank_flat.sv
+syn/units/tic_coef_bank_layout.sv
 dv/formal/tic_frozen_formal.sv

@@ -32,24 +32,24 @@ module tic_frozen_formal
   logic [NumLanes-1:0][GainWidth-1:0] coef_gain;
   logic [NumLanes-1:0][SkewWidth-1:0] coef_skew;
 
-  tic_coef_bank_flat u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (wr_en),
-      .wr_kind    (wr_kind),
-      .wr_lane    (wr_lane),
-      .wr_data    (wr_data),
-      .rd_active  (1'b0),
-      .rd_kind    (probe_kind),
-      .rd_lane    (probe_lane),
-      .rd_data    (rd_data),
-      .commit     (commit),
-      .reload     (reload),
-      .bypass     (1'b0),  // so the outputs show the active copy
-      .busy       (busy),
-      .coef_offset(coef_offset),
-      .coef_gain  (coef_gain),
-      .coef_skew  (coef_skew)
+  tic_coef_bank_layout u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bank_wr_en    (wr_en),
+      .bank_wr_kind  (wr_kind),
+      .bank_wr_lane  (wr_lane),
+      .bank_wr_data  (wr_data),
+      .bank_rd_active(1'b0),
+      .bank_rd_kind  (probe_kind),
+      .bank_rd_lane  (probe_lane),
+      .bank_rd_data  (rd_data),
+      .bank_commit   (commit),
+      .bank_reload   (reload),
+      .bank_bypass   (1'b0),  // so the outputs show the active copy
+      .bank_busy     (busy),
+      .coef_offset   (coef_offset),
+      .coef_gain     (coef_gain),
+      .coef_skew     (coef_skew)
   );
 
   // Active words at the outputs

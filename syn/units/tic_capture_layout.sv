@@ -1,4 +1,4 @@
-// Capture unit with flat ports for a layout of its own
+// Capture unit with flat ports for its layout and proofs
 
 module tic_capture_layout
   import tic_pkg::*;

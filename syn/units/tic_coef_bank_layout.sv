@@ -1,4 +1,4 @@
-// Coefficient bank with flat ports for a layout of its own
+// Coefficient bank with flat ports for its layout and proofs
 
 module tic_coef_bank_layout
   import tic_pkg::*;

@@ -1,4 +1,4 @@
-// Loop engine with flat ports for a layout of its own
+// Loop engine with flat ports for its layout and proofs
 
 module tic_loop_layout
   import tic_pkg::*;

@@ -1,4 +1,4 @@
-// Mode sequencer with flat ports for a layout of its own
+// Mode sequencer with flat ports for its layout and proofs
 
 module tic_seq_layout
   import tic_pkg::*;

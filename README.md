@@ -87,12 +87,12 @@ coefficients from them.
 | `dv/unit/` | Unit testbenches of the statistics engine and of the loop engine |
 | `dv/common/` | Plusarg reader, failure handling and port-field helpers that the harness and both unit testbenches share |
 | `dv/checkers/` | Bound assertion checkers |
-| `dv/formal/` | Formal property sets: harnesses, flat-port wrappers, SymbiYosys scripts and their runner |
+| `dv/formal/` | Formal property sets: harnesses, SymbiYosys scripts and their runner |
 | `dv/pymodel/` | Double-precision converter model, spur measurement, oracle spur tests |
 | `dv/study/` | Double-precision calibration loop study |
 | `dv/mutants/` | Mutant table, draw script and runner |
 | `dv/coverage/` | Coverage report script, its Verilator configuration and the exclusions |
-| `syn/` | OpenROAD-flow-scripts configuration and SDC for ASAP7, the layout report scripts, in `syn/units/` the flat-port wrappers for unit layouts, and in `syn/gls/` the gate-level testbench with its RAM macro model |
+| `syn/` | OpenROAD-flow-scripts configuration and SDC for ASAP7, the layout report scripts, in `syn/units/` the flat-port wrappers for unit layouts and proofs, and in `syn/gls/` the gate-level testbench with its RAM macro model |
 | `lint/` | Verilator and slang configuration with waivers |
 
 ## Building and testing
