@@ -55,12 +55,6 @@ const std::vector<TapDigits>& tap_digits() {
 
 }  // namespace
 
-int32_t sign_extend(uint32_t value, int bits) {
-  const uint32_t sign = 1u << (bits - 1);
-  const uint32_t field = value & ((1u << bits) - 1u);
-  return static_cast<int32_t>(field ^ sign) - static_cast<int32_t>(sign);
-}
-
 int field_bits(tic::CoefKind kind) {
   switch (kind) {
     case tic::kOffset:

@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <vector>
 
+#include "bench_common.h"
 #include "tic_model.h"
 
 namespace tb {
@@ -17,7 +18,7 @@ constexpr int32_t kOutMin = -8192;
 constexpr int32_t kOutMax = 8191;
 constexpr int kLatency = 6;
 
-int32_t sign_extend(uint32_t value, int bits);
+using testbench::sign_extend;
 int field_bits(tic::CoefKind kind);
 int32_t coef_min(tic::CoefKind kind);
 int32_t coef_max(tic::CoefKind kind);
