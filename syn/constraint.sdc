@@ -58,3 +58,12 @@ set_input_delay -min 20 -clock clk {*}$reference_pin $data_inputs
 # of up to 20 ps.
 set_output_delay -max 900 -clock clk {*}$reference_pin $data_outputs
 set_output_delay -min -20 -clock clk {*}$reference_pin $data_outputs
+
+# Port electrical environment. Each input is driven from a flop next to the
+# block through a buffer-sized stage, and each output sees a short wire of
+# about 10 um (1.7 fF at the platform's 0.17 fF/um) and a flop's D pin
+# (0.5 fF). Without these the placer and repair see ideal input edges and
+# unloaded outputs, and the combinational APB outputs look faster than they
+# are.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.2 $data_outputs
