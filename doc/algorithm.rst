@@ -61,10 +61,10 @@ After ``rst_n`` and after a soft reset ``rx_window`` counts as low in the
 cycle before, so the receive hold-off also runs at start-up. A hold-off of
 zero blocks nothing. Each hold-off takes its HOLDOFF field in cycle r or a,
 so a later write does not change a hold-off that is running. A soft reset
-does not end an AGC hold-off, and a strobe in a cycle in which ``rst_n`` is
-low is ignored. The correction of word n reaches into words n-1 and n+1
-through the differentiator, so word n is *qualified* when words n-1, n and
-n+1 are all good.
+ends neither an AGC nor an RX hold-off that is running, and a strobe in a
+cycle in which ``rst_n`` is low is ignored. The correction of word n reaches
+into words n-1 and n+1 through the differentiator, so word n is *qualified*
+when words n-1, n and n+1 are all good.
 
 Window schedule
 ~~~~~~~~~~~~~~~
@@ -237,11 +237,10 @@ A loop's gear advance at the commit uses that loop's step fields as the
 update read them. LOG_WINDOWS and QUAL_LEVEL are taken when an accumulation
 starts.
 
-If STATUS.SNAP_LOCK reads 1 in cycle n_last + 8192, the commit waits. It
-takes effect in the first later cycle in which STATUS.SNAP_LOCK reads 0, and
-that cycle is a for the timing above. The lock already counts in the cycle
-after a SNAPSHOT write completes, although SNAP_LOCK reads 1 only from the
-cycle after that. The loops show REASON 9 while the commit waits.
+The snapshot lock can hold the commit past n_last + 8192, as *Loop update
+timing* of the interface specification gives, and the cycle in which the
+commit then takes effect is a for the timing above. The loops show REASON 9
+while the commit waits.
 
 STATUS.UPDATE_BUSY is high from cycle u0 up to and including cycle a+4, and
 the mode in force does not change in that time. UPDATE_COUNT increments, the
@@ -701,9 +700,10 @@ loop in its final gear: SHIFT is SHIFT_FINAL, and a learned update sets k to
 ``max(0, SHIFT_FINAL - SHIFT_START)`` and u to zero.
 
 k and u are cleared by ``rst_n`` and by a soft reset. After a successful
-RESTORE each loop's k is set to ``max(0, SHIFT_FINAL - SHIFT_START)`` and u to
-zero, because the restored set is already calibrated. The GEAR register shows
-k of each loop.
+RESTORE whose write completes in cycle a, each loop's k is set to
+``max(0, SHIFT_FINAL - SHIFT_START)`` and u to zero at the end of cycle a+49,
+because the restored set is already calibrated. The step fields are taken as
+they hold in that cycle. The GEAR register shows k of each loop.
 
 Monitors and health
 ~~~~~~~~~~~~~~~~~~~
@@ -729,7 +729,8 @@ of the commit cycle a. A monitor is a run counter and a flag:
        zero on any other learned update. The flag then takes
        ``count >= DIV_COUNT`` with the new count.
    * - CLAMPED
-     - Some lane of the committed vector equals lo or hi.
+     - Some lane of the committed vector equals lo or hi, taken at learned
+       updates only.
    * - UPDATES
      - Learned updates since reset, saturating at 255.
    * - LAST_STEP

@@ -396,8 +396,9 @@ so the first output words after reset do not depend on what came before.
 
 If ``rst_n`` is high in cycle r and low in cycle r-1, cycle r is the first
 cycle after reset. An APB transfer whose setup phase is in cycle r completes
-like any other: a write in cycle r+1, a read in cycle r+2. A word presented in cycle r
-appears at the output in cycle r+6.
+like any other: a write in cycle r+1, a read in cycle r+2. A word presented
+in cycle r appears at the output in cycle r+6, and ``out_valid`` and
+``out_data`` are zero in cycles r to r+5.
 
 The soft reset (CMD.SOFT_RESET) clears the calibration state: capture,
 statistics, lane means, loop gear counts, monitors, health registers,
@@ -423,7 +424,8 @@ read data is then taken one cycle before the transfer completes:
 * a write to a SHADOW register, CMD or MODE_REQ while a commit window or a
   restore check is in flight;
 * a read of a SHADOW or ACTIVE register while a CRC walk (snapshot or restore)
-  or the loop engine is reading the bank;
+  or the loop engine is reading the bank. The loop engine never holds the
+  bank's read port in two consecutive cycles;
 * a read of a STAT_P or STAT_R register, which takes at least two wait
   states because the lane RAM is read through its one port, and more while
   the statistics engine or the loop engine uses that port. It returns the
@@ -438,7 +440,7 @@ nothing, when it
 * reads or writes an address that is not in the register map;
 * writes a read-only register;
 * writes a SHADOW register outside FOREGROUND;
-* writes CMD with more than one bit set;
+* writes CMD with more than one of bits 4:0 set;
 * writes CMD.COMMIT or CMD.RESTORE outside FOREGROUND or while the snapshot
   lock is held;
 * writes CMD.SNAPSHOT while the snapshot lock is held;
@@ -446,8 +448,9 @@ nothing, when it
 
 PRDATA is zero in a failed transfer. The mode checks use the mode in force in
 the completing cycle. A write to a read-write register with some PSTRB bits
-low changes only the strobed bytes. Bits that a register does not define read
-as zero and ignore writes.
+low changes only the strobed bytes. In CMD and IRQ_STATUS a byte whose PSTRB
+bit is low counts as zero. Bits that a register does not define read as zero
+and ignore writes.
 
 Register map
 ------------
@@ -735,12 +738,16 @@ Loop update timing
 
 In TRACK, an accumulation whose last window is at word n_last starts a loop
 update in cycle ``u0 = n_last + 48``. The update's commit takes effect in
-cycle ``a = n_last + 8192``, or, if ``STATUS.SNAP_LOCK`` reads 1 in that
-cycle, in the first later cycle in which it reads 0. While the commit waits,
-the REASON field of every HEALTH register reads 9. ``STATUS.UPDATE_BUSY``
-reads 1 from cycle u0 up to and including cycle a+4. UPDATE_COUNT, GEAR, the
-HEALTH fields and the IRQ_STATUS bits of the update change at the end of
-cycle a, and the next accumulation starts in cycle a.
+cycle ``a = n_last + 8192``, or, if the snapshot lock is held in that cycle,
+in the first later cycle in which it is not. The lock is held from the cycle
+after a SNAPSHOT write completes, one cycle before ``STATUS.SNAP_LOCK`` reads
+1, until ``STATUS.SNAP_LOCK`` reads 0 again. While the commit waits, the
+REASON field of every HEALTH register reads 9 from the first cycle in which
+the commit could take effect up to and including the commit cycle, and
+LEARNED keeps its value. ``STATUS.UPDATE_BUSY`` reads 1 from cycle u0 up to
+and including cycle a+4. UPDATE_COUNT, GEAR, the HEALTH fields and the
+IRQ_STATUS bits of the update change at the end of cycle a, and the next
+accumulation starts in cycle a.
 
 The update reads each configuration field in one cycle of its program and
 keeps what it needs of it. A field is read as the register holds it during
@@ -771,11 +778,13 @@ completes in cycle 102,607 sets the gain loop's step of this update, and one
 that completes in cycle 102,608 takes effect from the next update.
 
 LOG_WINDOWS and QUAL_LEVEL are taken when an accumulation starts. A loop's
-gear advance at the commit uses its step fields as read in its cycle. The
-SHADOW registers are written by the update between cycles u0 + 1024 and
-u0 + 7935, each loop's sixteen values from the cycle its step fields are
-read up to the next cycle of the table, and are fixed from cycle u0 + 7936
-until the commit.
+gear advance at the commit uses its step fields as read in its cycle.
+Unless snapshot walks delay the phases (below), the SHADOW registers are
+written by the update between cycles u0 + 1024 and u0 + 7935, each loop's
+sixteen values from the cycle its step fields are read up to the next cycle
+of the table, and are fixed from cycle u0 + 7936 until the commit. When the
+phases are delayed, a loop's writes end with its phase. A SHADOW read inside
+a loop's slot may return any intermediate value of that loop.
 
 A bank read of the update waits while a CRC walk holds the bank's read port,
 so every snapshot walk (48 cycles) during a phase that reads the bank delays
@@ -792,8 +801,8 @@ While the commit is delayed this way the REASON fields keep their old values
 Commands
 --------
 
-CMD is written with exactly one bit set. A write of zero does nothing and
-completes without error.
+CMD is written with exactly one of bits 4:0 set, and bits 31:5 are ignored.
+A write with none of bits 4:0 set does nothing and completes without error.
 
 COMMIT copies the shadow bank into the active bank with the timing of the
 coefficient bank section. It is allowed only in FOREGROUND without the
@@ -803,10 +812,10 @@ SOFT_RESET is described under Resets. It is allowed in every mode.
 
 SNAPSHOT takes a consistent copy of the active bank for the host. It is
 allowed in every mode while the lock is not held. If the write completes in
-cycle a, ``STATUS.SNAP_LOCK`` reads 1 from cycle a+2, and from then on the
-loop cannot commit. The block walks the 48 active coefficients, one per cycle,
-and computes their CRC. SNAP_CRC is loaded and ``STATUS.SNAP_VALID`` is set no
-later than cycle a+52. The host then reads the ACTIVE registers and SNAP_CRC
+cycle a, ``STATUS.SNAP_LOCK`` reads 1 from cycle a+2, and a loop commit
+waits while the lock is held (see *Loop update timing*). The block walks the
+48 active coefficients, one per cycle, and computes their CRC. SNAP_CRC is
+loaded and ``STATUS.SNAP_VALID`` is set no later than cycle a+52. The host then reads the ACTIVE registers and SNAP_CRC
 at leisure and writes RELEASE. Statistics keep accumulating while the lock is
 held, and an update that completes meanwhile writes the shadow bank and waits
 with its commit until the release.
@@ -821,11 +830,12 @@ RESTORE commits a set that the host has loaded into the shadow bank, but only
 if its CRC equals RESTORE_CRC. It is allowed only in FOREGROUND without the
 snapshot lock. If the write completes in cycle a, ``STATUS.RESTORE_BUSY``
 reads 1 from cycle a+1 to cycle a+49. The block reads the 48 shadow
-coefficients in cycles a+1 to a+48 and decides in cycle a+49. On a match the
-commit acts as if a COMMIT had completed in cycle a+48: the commit window runs
-from a+49 to a+52 and output words from cycle a+55 use the restored set. On a
-mismatch, IRQ_STATUS.RESTORE_ERROR is set and the shadow bank is reloaded from
-the active bank at the end of cycle a+49, and nothing else changes.
+coefficients in cycles a+1 to a+48 and decides in cycle a+49, against
+RESTORE_CRC as it holds in that cycle. On a match the commit acts as if a
+COMMIT had completed in cycle a+48: the commit window runs from a+49 to a+52
+and output words from cycle a+55 use the restored set. On a mismatch,
+IRQ_STATUS.RESTORE_ERROR is set and the shadow bank is reloaded from the
+active bank at the end of cycle a+49, and nothing else changes.
 
 The CRC is CRC-32 with the polynomial 0x04C11DB7, initial value 0xFFFFFFFF,
 no reflection and no final inversion. It is computed over 48 16-bit words,

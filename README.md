@@ -330,6 +330,6 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | `make synth TOP=<unit>` and `make pnr TOP=<unit>` take a unit with interface ports only through its wrapper (`TOP=tic_<unit>_layout`). | slang refuses a top module with interface ports. Unit counts come from the `KEEP_UNITS=1` run of `tic_top`. |
 | `$isunknown` checks in the bound checkers cannot fire in Verilator. | Verilator models two states. Unknown values are covered by the random initial state of every test instead. |
 | The capture spacing is proved at the unit's ports only with every word qualified. | The candidates have no port; the schedule never depends on the word flags, and the checker's `candidate_spacing` checks every candidate in every test. |
-| The bounded-wait proof of the register block assumes that the bank's read port is free at least once every 64 cycles. | The interface specification bounds the CRC walks and the statistics reads but not the loop engine's bank reads; the bound checker's twin of the property runs in every test. |
+| The bounded-wait proof of the register block assumes that the bank's read port is free at least once every 64 cycles. | The interface specification bounds each user of the port (a CRC walk holds it for 48 cycles, the loop engine never in two consecutive cycles), but no proof covers the users together, so the assumption is not discharged formally. The bound checker's twin of the property runs in every test. |
 | The release has routed sign-off figures for only part of the block: the lane, differentiator, skew product, input stage and sequencer units. The layouts of the coefficient bank and the lane sums did not finish, the qualifier, capture unit, register block, statistics engine and loop engine have not been laid out, and the correction path's stage registers outside the lane units have no layout of their own. | `make pnr TOP=<unit>`, one unit at a time on two cores of a loaded machine. Detailed routing took most of the time: the coefficient bank (4,838 cells, 638 ports) stood at 80 % of its first pass with 2,235 violations after 30 minutes, and the lane sums (3,294 cells, 761 ports) had 60 violations at 70 % of its third pass after 42 minutes, when they were stopped. Both had met timing through global routing with no overflow. The whole block's own layouts did not finish detailed routing either (Layout). |
 | `make gls` does not reach the calibration side beyond its reset. | The test runs in FREEZE with zero coefficients; an accumulation of 2^12 windows is about 200,000 cycles, several hours in Icarus at this size. |
