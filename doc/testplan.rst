@@ -837,8 +837,9 @@ most of them are proved in another set:
   engine acknowledges a read within 192 cycles, as the interface
   specification promises, and that the commit windows, restore checks and
   users of the bank's read port leave a free cycle at least every 64 cycles.
-  The specification bounds the CRC walks (48 cycles) and the windows, but
-  not the loop engine's bank reads. IRQ_ENABLE and IRQ_STATUS have no port
+  The specification bounds each of these users alone (a CRC walk holds the
+  port for 48 cycles, the loop engine never for two cycles in a row), but
+  no proof covers them together. IRQ_ENABLE and IRQ_STATUS have no port
   of their own, so ``regs_irq`` reads them back through PRDATA and ``irq``.
 * ``seq``: the register block's guarantees proved in ``regs``, the bank's
   busy covering a commit pulse and the three cycles after it, and the loop
