@@ -18,7 +18,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests"))
 import converter as cv  # noqa: E402
 import correction as cr  # noqa: E402
 import spurs as sp  # noqa: E402
-from known import read_known  # noqa: E402
+from known import KnownError, judge, read_known_checks  # noqa: E402
 
 # The path's own share of the spur budget with ideal coefficients, 10 dB
 # under the requirement targets of -72 dBFS for images and -85 dBFS for
@@ -67,6 +67,11 @@ KEEP_OFF_RELATIVE = 0.005
 FIT_TAPS = 12
 SIM_TIMEOUT_S = 300
 
+# Checks a known-issues line can name. The equations, theory and detection
+# checks and the run itself are never excused, because a failure there means
+# the RTL or the oracle is wrong rather than short of a limit.
+LISTABLE = {"image", "offset", "signal"}
+
 
 class CaseError(Exception):
     pass
@@ -83,15 +88,23 @@ class Case:
     checks: list = field(default_factory=list)
     figures: list = field(default_factory=list)
 
-    def check(self, label: str, passed: bool):
-        self.checks.append((label, bool(passed)))
+    def check(self, name: str, label: str, passed: bool):
+        self.checks.append((name, label, bool(passed)))
 
     def figure(self, text: str):
         self.figures.append(text)
 
     @property
     def passed(self) -> bool:
-        return bool(self.checks) and all(passed for _, passed in self.checks)
+        return bool(self.checks) and all(passed for _, _, passed in self.checks)
+
+    @property
+    def failed_names(self) -> set:
+        return {name for name, _, passed in self.checks if not passed}
+
+    @property
+    def made(self) -> set:
+        return {name for name, _, _ in self.checks}
 
 
 # Devices
@@ -217,18 +230,18 @@ def run_tone(case: Case, device, mismatch: cv.Mismatch, coefficients: cr.Coeffic
 
     image_agree = agree(images, image_theory)
     offset_agree = agree(offsets, offset_theory)
-    case.check("equations", mismatches == 0)
-    case.check("signal", abs(report.signal_dbfs - TONE_DBFS) <= SIGNAL_TOLERANCE_DB)
-    case.check(f"theory images {int(np.sum(~image_agree))}/15", np.all(image_agree))
-    case.check(f"theory offsets {int(np.sum(~offset_agree))}/8", np.all(offset_agree))
+    case.check("equations", "equations", mismatches == 0)
+    case.check("signal", "signal", abs(report.signal_dbfs - TONE_DBFS) <= SIGNAL_TOLERANCE_DB)
+    case.check("theory", f"theory images {int(np.sum(~image_agree))}/15", np.all(image_agree))
+    case.check("theory", f"theory offsets {int(np.sum(~offset_agree))}/8", np.all(offset_agree))
     if case.kind == "uncorrected":
         # The limits must catch a stream that was not corrected at all.
-        case.check("image limit detects", image_level > IMAGE_LIMIT_DBFS)
-        case.check("offset limit detects", offset_level > OFFSET_LIMIT_DBFS)
+        case.check("detection", "image limit detects", image_level > IMAGE_LIMIT_DBFS)
+        case.check("detection", "offset limit detects", offset_level > OFFSET_LIMIT_DBFS)
     else:
-        case.check(f"image limit {exceed_by(images, IMAGE_LIMIT_DBFS)}/15",
+        case.check("image", f"image limit {exceed_by(images, IMAGE_LIMIT_DBFS)}/15",
                    image_level <= IMAGE_LIMIT_DBFS)
-        case.check(f"offset limit {exceed_by(offsets, OFFSET_LIMIT_DBFS)}/8",
+        case.check("offset", f"offset limit {exceed_by(offsets, OFFSET_LIMIT_DBFS)}/8",
                    offset_level <= OFFSET_LIMIT_DBFS)
 
 
@@ -270,12 +283,12 @@ def run_noise(case: Case, device, mismatch: cv.Mismatch, coefficients: cr.Coeffi
 
     image_agree = agree(images, image_theory)
     offset_agree = agree(offsets, offset_theory)
-    case.check("equations", mismatches == 0)
-    case.check(f"theory images {int(np.sum(~image_agree))}/15", np.all(image_agree))
-    case.check(f"theory offsets {int(np.sum(~offset_agree))}/8", np.all(offset_agree))
-    case.check(f"image limit {exceed_by(images, IMAGE_LIMIT_DBFS)}/15",
+    case.check("equations", "equations", mismatches == 0)
+    case.check("theory", f"theory images {int(np.sum(~image_agree))}/15", np.all(image_agree))
+    case.check("theory", f"theory offsets {int(np.sum(~offset_agree))}/8", np.all(offset_agree))
+    case.check("image", f"image limit {exceed_by(images, IMAGE_LIMIT_DBFS)}/15",
                image_level <= IMAGE_LIMIT_DBFS)
-    case.check(f"offset limit {exceed_by(offsets, OFFSET_LIMIT_DBFS)}/8",
+    case.check("offset", f"offset limit {exceed_by(offsets, OFFSET_LIMIT_DBFS)}/8",
                offset_level <= OFFSET_LIMIT_DBFS)
 
 
@@ -326,7 +339,7 @@ def describe(case: Case) -> str:
         title = f"tone {case.freq_fs:.5f} fs {TONE_DBFS:.0f} dBFS"
     if case.label:
         title += f", {case.label}"
-    failed = [label for label, passed in case.checks if not passed]
+    failed = [label for _, label, passed in case.checks if not passed]
     verdict = "PASS" if case.passed else "FAIL"
     detail = f" [failed: {', '.join(failed)}]" if failed else ""
     return f"{verdict} {title}: " + "; ".join(case.figures) + detail
@@ -341,7 +354,8 @@ def main() -> int:
     parser.add_argument("--words", type=int, default=8192)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--known", type=Path,
-                        help="known-issues list; its 'oracle <case>' lines are expected to fail")
+                        help="known-issues list; its 'oracle <case> <check>...' lines excuse "
+                             "the checks they name")
     args = parser.parse_args()
 
     if args.words < 64 or args.words & (args.words - 1):
@@ -357,10 +371,20 @@ def main() -> int:
     print(f"device {device_name}, {args.words} words per case, range-edge mismatch seed {args.seed}")
     print("coefficients " + " ".join(str(v) for v in coefficients.as_list()))
 
-    known = read_known(args.known, "oracle") if args.known else {}
+    try:
+        known = read_known_checks(args.known, "oracle", LISTABLE) if args.known else {}
+    except KnownError as error:
+        print(f"FAIL known issues: {error}")
+        return 1
+    cases = build_cases(args.words, args.seed)
+    strangers = sorted(set(known) - {case.name for case in cases})
+    if strangers:
+        print(f"FAIL known issues: no oracle case {' '.join(strangers)} at {args.words} words")
+        return 1
+
     lines = []
     passed = failed = expected = 0
-    for case in build_cases(args.words, args.seed):
+    for case in cases:
         start = time.monotonic()
         lanes = mismatch if case.mismatch is None else case.mismatch
         if case.kind == "uncorrected":
@@ -376,19 +400,15 @@ def main() -> int:
                 run_tone(case, device, lanes, loaded, args.words)
             line = describe(case) + f" ({time.monotonic() - start:.1f} s)"
         except CaseError as error:
-            case.check("run", False)
+            case.check("run", "run", False)
             line = f"FAIL {case.name}: {error}"
-        if case.name in known:
-            # A known issue is reported but counted in neither total
-            if case.passed:
-                line = "X" + line + f"  (known issue now passes: {known[case.name]})"
-                passed += 1
-            else:
-                line = "X" + line + f"  (known issue: {known[case.name]})"
-                expected += 1
-        else:
-            passed += case.passed
-            failed += not case.passed
+
+        # A listed failure is reported but counted in neither total
+        verdict, note = judge(case.failed_names, case.made, known.get(case.name))
+        line = f"{verdict} {line.split(' ', 1)[1]}" + (f"  ({note})" if note else "")
+        passed += verdict in ("PASS", "XPASS")
+        failed += verdict == "FAIL"
+        expected += verdict == "XFAIL"
         lines.append(line)
         print(line, flush=True)
 

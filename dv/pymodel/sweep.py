@@ -19,7 +19,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests"))
 import converter as cv  # noqa: E402
 import correction as cr  # noqa: E402
 import spurs as sp  # noqa: E402
-from known import read_known  # noqa: E402
+from known import KnownError, judge, read_known_checks  # noqa: E402
 
 # Performance limits of the calibration algorithm after 40 updates at W = 12
 IMAGE_TARGET_DBFS = -72.0
@@ -92,6 +92,13 @@ FLAG_VALID, FLAG_RX_WINDOW, FLAG_AGC_STEP = 1, 2, 4
 REASONS = {0: "learned", 1: "disabled", 2: "mode", 3: "low power", 4: "clipping",
            5: "offset tone", 6: "spread", 7: "near fs/2", 8: "near DC", 9: "snapshot lock"}
 LOOPS = ("offset", "gain", "skew")
+
+# Checks a known-issues line can name. A failed run or theory check is never
+# excused, because either means the harness or the RTL is not what the figures
+# describe.
+LISTABLE = {"image", "offset", "signal", "hold", "events", "power_cycle",
+            "image_reference", "offset_reference"}
+LISTABLE |= {f"{loop}_frozen" for loop in LOOPS} | {f"{loop}_convergence" for loop in LOOPS}
 
 
 class CaseError(Exception):
@@ -258,7 +265,6 @@ class Case:
     image_dbfs: float = float("nan")
     offset_dbfs: float = float("nan")
     theory: str = "-"
-    target_miss: bool = False
     broken: bool = False
     reported: tuple | None = None
     floor_dbfs: float = AGREE_FLOOR_DBFS
@@ -271,12 +277,20 @@ class Case:
     def path(self, suffix: str) -> Path:
         return self.work / f"{self.spec.name}.{self.seed}.{suffix}"
 
-    def check(self, label: str, passed: bool):
-        self.checks.append((label, bool(passed)))
+    def check(self, name: str, label: str, passed: bool):
+        self.checks.append((name, label, bool(passed)))
 
     @property
     def failed(self) -> list:
-        return [label for label, passed in self.checks if not passed]
+        return [label for _, label, passed in self.checks if not passed]
+
+    @property
+    def failed_names(self) -> set:
+        return {name for name, _, passed in self.checks if not passed}
+
+    @property
+    def made(self) -> set:
+        return {name for name, _, _ in self.checks}
 
 
 def build_signal(case: Case):
@@ -472,8 +486,8 @@ def measure(case: Case, output: np.ndarray, first_word: int, coef: cr.Coefficien
         offsets = np.array([spur.level_dbfs for spur in report.offsets])
         image_theory = np.array(sp.image_theory(amplitude, lane_error(mismatch, coef, case.freq)))
         offset_theory = np.array(sp.offset_theory(residual_offset(mismatch, coef)))
-        if abs(report.signal_dbfs - TONE_DBFS) > 0.1:
-            case.check(f"tone at {report.signal_dbfs:.2f} dBFS", False)
+        case.check("signal", f"tone at {report.signal_dbfs:.2f} dBFS",
+                   abs(report.signal_dbfs - TONE_DBFS) <= 0.1)
         tone_bin = round(case.freq * record.size)
         if tone_bin % (record.size // cv.LANES) == 0:
             # On k fs/16 the images fall on the offset bins, so each bin is
@@ -578,7 +592,7 @@ def judge_theory(case: Case, images, offsets, image_theory, offset_theory):
     bad = int(np.sum(~image_ok)) + int(np.sum(~offset_ok))
     case.theory = "yes" if bad == 0 else f"no ({bad})"
     case.notes.append(f"theory image {np.max(image_theory):.1f} offset {np.max(offset_theory):.1f}")
-    case.check("theory", bad == 0)
+    case.check("theory", "theory", bad == 0)
     for i in np.flatnonzero(~image_ok)[:3]:
         case.notes.append(f"image {i + 1}: {images[i]:.1f} against {image_theory[i]:.1f}")
     for i in np.flatnonzero(~offset_ok)[:3]:
@@ -597,20 +611,21 @@ def judge_loops(case: Case, start: cr.Coefficients, updates: list, expected_free
                                                                 getattr(previous, kind)):
                 held = False
         previous = update.coef
-    case.check("frozen loops hold", held)
+    case.check("hold", "frozen loops hold", held)
 
     for kind, reason in spec.frozen.items():
         loop = kinds.index(kind)
         every = all(update.reasons[loop] == reason for update in updates)
-        case.check(f"{kind} frozen ({REASONS[reason]}) in every update", every)
-        case.check(f"{kind} coefficients bit-exact", np.array_equal(
+        case.check(f"{kind}_frozen", f"{kind} frozen ({REASONS[reason]}) in every update", every)
+        case.check(f"{kind}_frozen", f"{kind} coefficients bit-exact", np.array_equal(
             getattr(updates[-1].coef, kind), getattr(start, kind)))
     for update_index, reasons in expected_freezes.items():
         seen = updates[update_index - 1].reasons
         if reasons is None:
-            case.check(f"update {update_index} learned", all(r == 0 for r in seen))
+            case.check("events", f"update {update_index} learned", all(r == 0 for r in seen))
         else:
-            case.check(f"update {update_index} frozen on clipping", all(r == 4 for r in seen))
+            case.check("events", f"update {update_index} frozen on clipping",
+                       all(r == 4 for r in seen))
 
     mismatch = stepped_mismatch(case)
     final = updates[-1].coef
@@ -628,14 +643,16 @@ def judge_loops(case: Case, start: cr.Coefficients, updates: list, expected_free
             before = rms_db(mismatch.skew_ts - cr.differentiator_gain(case.freq) * gain[0])
             after = rms_db(mismatch.skew_ts - cr.differentiator_gain(case.freq) * gain[1])
         case.notes.append(f"{kind} residual {after - before:+.1f} dB in {learned} learned updates")
-        case.check(f"{kind} converges", learned > 0 and after - before <= -CONVERGE_DB)
+        case.check(f"{kind}_convergence", f"{kind} converges",
+                   learned > 0 and after - before <= -CONVERGE_DB)
 
 
 def judge_power_cycle(case: Case, run: Run, spurs):
     """The restored set gives the spurs of the set saved before rst_n, and the
     loops go on from their final gears."""
     final = run.updates[-1].coef
-    case.check("snapshot holds the last commit", run.snapshot.as_list() == final.as_list())
+    case.check("power_cycle", "snapshot holds the last commit",
+               run.snapshot.as_list() == final.as_list())
     notes, reported = case.notes, case.reported
     case.notes = []
     again = measure(case, run.restored_output, run.restored_first, final)
@@ -647,18 +664,19 @@ def judge_power_cycle(case: Case, run: Run, spurs):
                              run.restored_output[RECORD_GUARD:])
     case.notes.append(f"after the restore image {np.max(again[0]):.1f} "
                       f"offset {np.max(again[1]):.1f}")
-    case.check(f"spurs after the restore within {POWER_CYCLE_TOLERANCE_DB} dB", same)
-    case.check("the same output words after the restore", rotated)
+    case.check("power_cycle", f"spurs after the restore within {POWER_CYCLE_TOLERANCE_DB} dB", same)
+    case.check("power_cycle", "the same output words after the restore", rotated)
 
     late = np.max([update.steps for update in run.updates[-10:]], axis=0)
-    case.check(f"{RESTORED_UPDATES} updates after the restore",
+    case.check("power_cycle", f"{RESTORED_UPDATES} updates after the restore",
                len(run.restored) == RESTORED_UPDATES)
     for index, (reasons, steps, gear, _) in enumerate(run.restored, start=1):
-        case.check(f"GEAR {gear:#x} after restored update {index}", gear == FINAL_GEAR)
+        case.check("power_cycle", f"GEAR {gear:#x} after restored update {index}",
+                   gear == FINAL_GEAR)
         for loop, name in enumerate(LOOPS):
             if reasons[loop] == 0 and steps[loop] > RESTORED_STEP_FACTOR * late[loop]:
-                case.check(f"{name} step {steps[loop]} after the restore against {late[loop]} "
-                           "in updates 31 to 40", False)
+                case.check("power_cycle", f"{name} step {steps[loop]} after the restore "
+                           f"against {late[loop]} in updates 31 to 40", False)
     case.notes.append("steps after the restore " + ", ".join(
         "/".join(str(v) for v in steps) for _, steps, _, _ in run.restored))
 
@@ -743,22 +761,24 @@ def run_case(case: Case, sim: Path) -> Case:
             frozen = sum(1 for value in expected.values() if value)
             case.notes.append(f"{frozen} updates must freeze on clipping, "
                               f"{sum(1 for v in expected.values() if v is None)} must learn")
-            case.check("clip bursts reach an accumulation", frozen > 0)
+            case.check("events", "clip bursts reach an accumulation", frozen > 0)
         if spec.events == "tdd":
-            case.check("every loop learns in every update",
+            case.check("events", "every loop learns in every update",
                        all(r == 0 for update in updates for r in update.reasons))
         judge_loops(case, start, updates, expected)
         if spec.targets:
-            case.target_miss = (case.image_dbfs > IMAGE_TARGET_DBFS
-                                or case.offset_dbfs > OFFSET_TARGET_DBFS)
+            case.check("image", f"image target {IMAGE_TARGET_DBFS:.0f} dBFS",
+                       case.image_dbfs <= IMAGE_TARGET_DBFS)
+            case.check("offset", f"offset target {OFFSET_TARGET_DBFS:.0f} dBFS",
+                       case.offset_dbfs <= OFFSET_TARGET_DBFS)
         reasons = [sum(update.reasons[loop] == 0 for update in updates) for loop in range(3)]
         case.notes.append("learned " + "/".join(str(r) for r in reasons))
     except CaseError as error:
         case.broken = True
-        case.check(str(error), False)
+        case.check("run", str(error), False)
     except Exception as error:  # a crash of the script is a failure of the case
         case.broken = True
-        case.check(f"{type(error).__name__}: {error}", False)
+        case.check("run", f"{type(error).__name__}: {error}", False)
     case.seconds = time.monotonic() - started
     return case
 
@@ -771,27 +791,22 @@ def compare_references(cases: list):
         reference = by_key.get((case.spec.reference, case.seed))
         if reference is None or np.isnan(reference.image_dbfs):
             case.broken = True
-            case.check(f"reference {case.spec.reference} not measured", False)
+            case.check("run", f"reference {case.spec.reference} not measured", False)
             continue
         worse_image = case.image_dbfs - reference.image_dbfs
         worse_offset = case.offset_dbfs - reference.offset_dbfs
         case.notes.append(f"against {reference.name}: image {worse_image:+.1f} dB, "
                           f"offset {worse_offset:+.1f} dB")
-        case.check(f"image within {EVENT_TOLERANCE_DB:.0f} dB of {reference.name}",
+        case.check("image_reference",
+                   f"image within {EVENT_TOLERANCE_DB:.0f} dB of {reference.name}",
                    worse_image <= EVENT_TOLERANCE_DB)
-        case.check(f"offset within {EVENT_TOLERANCE_DB:.0f} dB of {reference.name}",
+        case.check("offset_reference",
+                   f"offset within {EVENT_TOLERANCE_DB:.0f} dB of {reference.name}",
                    worse_offset <= EVENT_TOLERANCE_DB)
 
 
-def verdict(case: Case, known: dict) -> str:
-    # A listed case may miss its own checks, but a harness failure, a crash
-    # or a theory disagreement always fails
-    if case.failed:
-        listed = case.name in known and not case.broken and "theory" not in case.failed
-        return "XFAIL" if listed else "FAIL"
-    if case.target_miss:
-        return "XFAIL" if case.name in known else "FAIL"
-    return "XPASS" if case.name in known else "PASS"
+def verdict(case: Case, known: dict) -> tuple:
+    return judge(case.failed_names, case.made, known.get(case.name))
 
 
 def main() -> int:
@@ -803,7 +818,8 @@ def main() -> int:
                         help="range-edge mismatch seeds")
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--known", type=Path,
-                        help="known-issues list; its 'sweep <case>' lines may miss the targets")
+                        help="known-issues list; its 'sweep <case> <check>...' lines excuse "
+                             "the checks they name")
     args = parser.parse_args()
 
     names = args.cases or [spec.name for spec in SPECS]
@@ -816,7 +832,15 @@ def main() -> int:
     args.work.mkdir(parents=True, exist_ok=True)
     work = args.work.resolve()
     sim = args.sim.resolve()
-    known = read_known(args.known, "sweep") if args.known else {}
+    try:
+        known = read_known_checks(args.known, "sweep", LISTABLE) if args.known else {}
+    except KnownError as error:
+        print(f"FAIL known issues: {error}")
+        return 1
+    strangers = sorted(set(known) - set(SPEC_BY_NAME))
+    if strangers:
+        print(f"FAIL known issues: no sweep case {' '.join(strangers)}")
+        return 1
 
     cases = [Case(SPEC_BY_NAME[name], seed, work) for seed in args.seeds for name in names]
     print(f"{len(cases)} cases, {UPDATES} updates at W = {LOG_WINDOWS}, "
@@ -831,7 +855,7 @@ def main() -> int:
     print(f"\n{'case':12s} {'seed':>4s} {'image dBFS':>10s} {'offset dBFS':>11s} "
           f"{'theory':>8s}  verdict")
     for case in cases:
-        result = verdict(case, known)
+        result, _ = verdict(case, known)
         counts[result] += 1
         row = (f"{case.name:12s} {case.seed:4d} {case.image_dbfs:10.1f} {case.offset_dbfs:11.1f} "
                f"{case.theory:>8s}  {result}")
@@ -839,15 +863,14 @@ def main() -> int:
         print(row)
     print()
     for case in cases:
+        result, note = verdict(case, known)
         failed = case.failed
         detail = "; ".join(case.notes)
         if failed:
             detail += " [failed: " + ", ".join(failed) + "]"
-        elif case.target_miss:
-            detail += (f" [misses the targets of {IMAGE_TARGET_DBFS:.0f}/"
-                       f"{OFFSET_TARGET_DBFS:.0f} dBFS")
-            detail += f"; known issue: {known[case.name]}]" if case.name in known else "]"
-        print(f"{verdict(case, known)} {case.name} seed {case.seed}: {detail}")
+        if note:
+            detail += f" ({note})"
+        print(f"{result} {case.name} seed {case.seed}: {detail}")
     (work / "results.txt").write_text("\n".join(rows) + "\n")
     if counts["XPASS"]:
         print(f"XPASS: {counts['XPASS']} known issue(s) now pass")
