@@ -78,7 +78,10 @@ Correction path
        ±1 ps) and offsets (++--, ±31 LSB), the worst of a random search over
        such patterns for the offset spur that truncated gain rows and the
        rounding of ``dr`` leave. A stream without correction must exceed both
-       limits.
+       limits. A case in the known-issues list is excused only for the checks
+       its line names (``oracle <case> image``), which may be ``image``,
+       ``offset`` and ``signal``. A failed equations, theory or detection check,
+       or a simulator that exits with an error or an assertion, always fails.
 
 Registers, modes and resets
 ---------------------------
@@ -415,13 +418,47 @@ the agreement check only. Every case makes two checks:
   within 10 % of the predicted magnitude plus -106 dBFS (-94 dBFS for noise
   and -90 dBFS for a tone on the fs/16 grid). A disagreement always fails.
 * The main tones and the noise meet -72 dBFS for images and -85 dBFS for
-  offset spurs. A case that misses them fails unless the known-issues list
-  names it (``sweep <case> # reason``), and then reads XFAIL.
+  offset spurs.
+
+A case whose failure is understood is listed in the known-issues list with
+the checks it may fail, as in ``sweep t0.13 image # reason``. It reads XFAIL
+when every failed check is named on its line, FAIL when any other check
+fails, and XPASS once all its checks pass. A line that names a check the
+case does not make fails the case, and a line for a case that does not exist
+or with a name outside the table below stops the run. The harness run and the
+theory check can never be named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check name
+     - Check
+   * - ``image``, ``offset``
+     - The image or offset target of a main tone or the noise
+   * - ``signal``
+     - The tone within 0.1 dB of -1 dBFS in the record
+   * - ``hold``
+     - Every loop frozen in an update keeps its coefficients bit-exactly
+   * - ``offset_frozen``, ``gain_frozen``, ``skew_frozen``
+     - The case's own freeze of that loop in every update, coefficients
+       bit-exact to the start set
+   * - ``offset_convergence``, ``gain_convergence``, ``skew_convergence``
+     - The case's own 20 dB fall of that loop's rms residual
+   * - ``events``
+     - The freezes and learning that the ``clip`` and ``tdd_agc`` events
+       require, and clip bursts that reach an accumulation
+   * - ``image_reference``, ``offset_reference``
+     - The spur within 20 dB of the reference case
+   * - ``power_cycle``
+     - The snapshot, the record after the restore and the updates that
+       follow it in the ``power_cycle`` case
 
 ``make test`` runs ``t0.13`` and ``clip``, which freezes every loop and is
 judged against ``t0.13``. The study met both targets at 0.13 fs, but on the
 RTL that tone misses the image target like most others, so ``t0.13`` reads
-XFAIL there and its theory check is what it adds to ``make test``.
+XFAIL there on its image alone, and its theory check, offset target and
+loop checks must pass.
 
 .. list-table::
    :header-rows: 1

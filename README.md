@@ -107,6 +107,13 @@ make lint test elab formal mutants coverage
 
 which is what `.ci/run` runs after installing what it needs.
 
+A test that fails for a reason we understand is listed in
+`dv/tests/known_issues.txt` with that reason. It then reads XFAIL and is
+counted in neither total, and it reads XPASS once it passes. An oracle or
+sweep line also names the checks it excuses (`sweep t0.13 image`), and the
+case fails when any other check fails. A failed run, a mismatch against the
+integer equations and a disagreement with theory are never excused.
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the synthesis and simulation builds |
@@ -234,10 +241,11 @@ gates.
 range-edge mismatch of seed 7 (80 for `loop_skew_walk`), and measures the
 output after the last commit by FFT. Every case's spurs agree with
 first-order theory from the committed coefficients, and the harness compares
-every commit with the C++ model. The cases that miss a target are listed in
-`dv/tests/known_issues.txt`. The "Full-width engine" column gives the same
-case on the engine before the word-serial one, as its own `make sweep` run
-measured it.
+every commit with the C++ model. The cases that miss a target or a check of
+their own are listed in `dv/tests/known_issues.txt` with the checks they
+miss, and each must pass its other checks. The "Full-width engine" column
+gives the same case on the engine before the word-serial one, as its own
+`make sweep` run measured it.
 
 | Case | Image dBFS | Offset dBFS | Full-width engine | Verdict |
 |---|---|---|---|---|
