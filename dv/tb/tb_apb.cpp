@@ -77,6 +77,9 @@ ApbResult Apb::transfer(bool write, uint32_t addr, uint32_t data, uint32_t strb)
         break;
       }
       if (now.seen.pready) break;
+      if (!write && read_data_moves) {
+        env_.in.pwdata = static_cast<uint32_t>(env_.uniform(0, 0xFFFFFFFFu));
+      }
       if (++result.waits > wait_limit) {
         fail("cycle " + std::to_string(now.number) + ": APB " + (write ? "write" : "read") +
              " of " + hex(addr) + " not completed after " + std::to_string(wait_limit) +

@@ -35,6 +35,10 @@ class Apb {
   // Watchdog on wait states
   int wait_limit = 200;
 
+  // PWDATA of a read takes a new value in every wait state. The AMBA APB
+  // specification holds PWDATA stable through a write only.
+  bool read_data_moves = false;
+
   void idle();
 
  private:

@@ -59,6 +59,7 @@ void test_snapshot_restore(Bench& bench);
 void test_snapshot_abort(Bench& bench);
 void test_irq(Bench& bench);
 void test_random_apb(Bench& bench);
+void test_reg_read_pwdata(Bench& bench);
 
 // Calibration statistics
 void test_stats_basic(Bench& bench);
@@ -81,6 +82,7 @@ void test_loop_mode_pending(Bench& bench);
 void test_loop_clip(Bench& bench);
 void test_loop_commit_cycle(Bench& bench);
 void test_loop_freeze(Bench& bench);
+void test_loop_walks(Bench& bench);
 
 // Monitors, interrupt and starvation
 void test_monitor_step(Bench& bench);

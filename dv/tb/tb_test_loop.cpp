@@ -1,6 +1,10 @@
 // Loop update tests
 #include <algorithm>
+#include <cstdio>
+#include <iterator>
 #include <string>
+#include <utility>
+#include <vector>
 
 #include "tb_loop.h"
 
@@ -118,6 +122,96 @@ void test_loop_snapshot(Bench& bench) {
   if (run.stats().first_candidate() != a + 2) fail("the next accumulation did not start in a");
   run.update("update 3");
   run.report("loop_snapshot");
+}
+
+// SNAPSHOT and RELEASE pairs through an update, each walk left to finish.
+// With more than six walks in a slot the later phases start late, and the
+// commit waits for the last phase. +walks_from places the first SNAPSHOT
+// that many cycles after the update starts, and +walks_until ends the last
+// RELEASE by n_last plus that many cycles.
+void test_loop_walks(Bench& bench) {
+  constexpr uint64_t kWalkCycles = 48;
+  constexpr uint64_t kWalkSpan = 51;  // a walk ends by s+51
+  constexpr uint64_t kReleaseAfter = 52;
+  constexpr uint64_t kWalksAbsorbed = 6;
+  constexpr uint64_t kSlots[] = {tic::kReadTests, tic::kReadStep[0], tic::kReadStep[1],
+                                 tic::kReadStep[2], tic::kReadMonitors, tic::kLoopCommitDelay -
+                                                                            tic::kUpdateStartDelay};
+  Env& env = bench.env;
+  Host& host = bench.host;
+  Apb& apb = bench.apb;
+  LoopRun run(bench);
+  run.start(range_edge_set(env));
+
+  // The commit shows at irq two cycles later, since only UPDATE_DONE is enabled
+  uint64_t irq_seen = 0;
+  const int monitor = env.add_monitor([&](Env& e) {
+    if (irq_seen == 0 && e.last().seen.irq) irq_seen = e.last().number;
+  });
+
+  const uint64_t n_last = run.run_to_last_window();
+  const uint64_t u0 = n_last + tic::kUpdateStartDelay;
+  const uint64_t due = n_last + tic::kLoopCommitDelay;
+  const uint64_t walks_end = n_last + env.options.number("walks_until", 8122);
+  irq_seen = 0;
+
+  // Lock from s+2 up to the end of r+1
+  std::vector<std::pair<uint64_t, uint64_t>> walks;
+  apb.start_at = u0 + env.options.number("walks_from", 1025) - 1;
+  for (;;) {
+    const uint64_t s = host.command(TIC_CMD_SNAPSHOT).done;
+    apb.start_at = s + kReleaseAfter - 1;
+    const uint64_t r = host.command(TIC_CMD_RELEASE).done;
+    if (r != s + kReleaseAfter) {
+      fail(at(env) + "RELEASE for the SNAPSHOT in cycle " + std::to_string(s) +
+           " completed in " + std::to_string(r));
+    }
+    walks.emplace_back(s, r);
+    if (r + 2 + kReleaseAfter > walks_end) break;
+    apb.start_at = r + 1;
+  }
+
+  // Walks that may hold the bank port in each slot of the update
+  uint64_t most = 0;
+  for (size_t slot = 0; slot + 1 < std::size(kSlots); ++slot) {
+    uint64_t count = 0;
+    for (const auto& walk : walks) {
+      count += walk.first + kWalkSpan >= u0 + kSlots[slot] && walk.first + 1 < u0 + kSlots[slot + 1];
+    }
+    most = std::max(most, count);
+  }
+  if (most <= kWalksAbsorbed) fail("no slot of the update had more than six walks");
+
+  run.finish_update();
+  env.remove(monitor);
+  if (irq_seen == 0) fail(at(env) + "no UPDATE_DONE interrupt after the update");
+  const uint64_t a = irq_seen - 2;
+
+  // Not before n_last + 8192, never under the lock, and each walk delays the
+  // program by at most its own 48 cycles
+  const uint64_t latest = due + kWalkCycles * walks.size();
+  if (a < due || a > latest) {
+    fail("commit in n_last + " + std::to_string(a - n_last) + " with " +
+         std::to_string(walks.size()) + " walks, expected from n_last + 8192 to n_last + " +
+         std::to_string(latest - n_last));
+  }
+  for (const auto& walk : walks) {
+    if (a >= walk.first + 2 && a <= walk.second + 1) {
+      fail("commit in cycle " + std::to_string(a) + " under the lock of the SNAPSHOT in cycle " +
+           std::to_string(walk.first));
+    }
+  }
+  if (run.engine().commit_cycle() != a) {
+    fail("the model committed in cycle " + std::to_string(run.engine().commit_cycle()) +
+         ", irq shows cycle " + std::to_string(a));
+  }
+  run.check_update("update 1, " + std::to_string(walks.size()) + " walks");
+  std::printf("loop_walks: %zu walks from u0 + %llu, at most %llu in one slot, commit in n_last + %llu\n",
+              walks.size(), static_cast<unsigned long long>(walks.front().first - u0),
+              static_cast<unsigned long long>(most), static_cast<unsigned long long>(a - n_last));
+
+  run.update("update 2");
+  run.report("loop_walks");
 }
 
 // A soft reset during an update discards it: no commit, shadow reloaded

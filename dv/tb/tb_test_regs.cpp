@@ -1,6 +1,7 @@
 // Register access tests
 #include <algorithm>
 #include <array>
+#include <cstdio>
 #include <string>
 #include <utility>
 #include <vector>
@@ -468,6 +469,67 @@ void test_reg_pslverr(Bench& bench) {
   host.refused_read(0x5FCu);
   host.refused_read(0xFFCu);
   tracker.check_bank("bank after the refused accesses");
+}
+
+// Reads whose PWDATA takes a new value in every wait state, which the APB
+// protocol allows: every register, both banks and the statistics window
+void test_reg_read_pwdata(Bench& bench) {
+  Env& env = bench.env;
+  Host& host = bench.host;
+  Apb& apb = bench.apb;
+
+  // Control registers away from their reset values
+  for (const Register& reg : control_registers()) {
+    if (reg.access != Access::kReadWrite || reg.addr == TIC_REG_MODE_REQ ||
+        reg.addr == TIC_REG_UPDATE_CFG) {
+      continue;
+    }
+    apb.write(reg.addr, static_cast<uint32_t>(env.uniform(0, 0xFFFFFFFFu)));
+  }
+  host.write(TIC_REG_UPDATE_CFG, static_cast<uint32_t>(env.uniform(12, 16)));
+
+  // Different sets in the two banks
+  host.set_mode(TIC_MODE_FOREGROUND);
+  const tic::CoefSet active = host.random_set();
+  host.load_shadow(active);
+  host.command(TIC_CMD_COMMIT);
+  env.step(8);
+  const tic::CoefSet shadow = host.random_set();
+  host.load_shadow(shadow);
+
+  apb.read_data_moves = true;
+  uint64_t reads = 0;
+  uint64_t moved = 0;
+  auto read = [&](uint32_t addr) {
+    const ApbResult result = apb.read(addr);
+    if (result.error) fail("cycle " + std::to_string(env.cycle()) + ": read of " + hex(addr) + " failed with PSLVERR");
+    ++reads;
+    moved += result.waits > 0;
+    return result.data;
+  };
+  for (int round = 0; round < 2; ++round) {
+    for (const Register& reg : control_registers()) read(reg.addr);
+    for (uint32_t addr = TIC_REG_STAT_FIRST; addr <= TIC_REG_STAT_LAST; addr += 4) read(addr);
+    for (const bool in_active : {false, true}) {
+      const tic::CoefSet& expected = in_active ? active : shadow;
+      for (const tic::CoefKind kind : {tic::kOffset, tic::kGain, tic::kSkew}) {
+        for (int lane = 0; lane < tic::kLanes; ++lane) {
+          const int32_t value = sign_extend(read(coef_addr(in_active, kind, lane)),
+                                            field_bits(kind));
+          if (value != coef_value(expected, kind, lane)) {
+            fail("cycle " + std::to_string(env.cycle()) + ": " + (in_active ? "ACTIVE" : "SHADOW") + " lane " + std::to_string(lane) +
+                 " reads " + std::to_string(value) + ", loaded " +
+                 std::to_string(coef_value(expected, kind, lane)));
+          }
+        }
+      }
+    }
+  }
+  apb.read_data_moves = false;
+
+  if (moved != reads) fail("a read completed without a wait state, so its PWDATA never changed");
+  std::printf("reg_read_pwdata: %llu reads, %llu with PWDATA changed in a wait state\n",
+              static_cast<unsigned long long>(reads), static_cast<unsigned long long>(moved));
 }
 
 void test_random_apb(Bench& bench) {
