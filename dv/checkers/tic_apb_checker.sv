@@ -52,7 +52,7 @@ module tic_apb_checker
   assign access = psel && penable;
   assign waiting = access && !pready;
   assign setup = psel && !penable;
-  assign request_stable = $stable({paddr, pwrite, pwdata, pstrb});
+  assign request_stable = $stable({paddr, pwrite, pstrb}) && (!pwrite || $stable(pwdata));
   assign word_addr = {paddr[ApbAddrWidth-1:2], 2'b00};
   assign stat_read = rst_n && access && !pwrite && word_addr >= RegStatBase &&
       word_addr <= RegStatEnd;

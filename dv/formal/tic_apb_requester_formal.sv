@@ -25,6 +25,7 @@ module tic_apb_requester_formal
   logic access;
   logic waiting;
   request_t request;
+  logic request_held;
 
   logic was_setup;
   logic was_waiting;
@@ -36,6 +37,11 @@ module tic_apb_requester_formal
   assign waiting = rst_n && access && !pready;
   assign request = '{paddr: paddr, pwrite: pwrite, pwdata: pwdata, pstrb: pstrb};
 
+  // PWDATA may change during a read
+  assign request_held = request.paddr == last_request.paddr &&
+      request.pwrite == last_request.pwrite && request.pstrb == last_request.pstrb &&
+      (!pwrite || request.pwdata == last_request.pwdata);
+
   always_ff @(posedge clk) begin
     was_setup <= setup;
     was_waiting <= waiting;
@@ -45,8 +51,8 @@ module tic_apb_requester_formal
 
   // A transfer in progress when rst_n falls is abandoned, so after a reset
   // the requester starts again with a setup phase.
-  assume property (@(posedge clk) !(rst_n && was_setup) || (access && request == last_request));
-  assume property (@(posedge clk) !(rst_n && was_waiting) || (access && request == last_request));
+  assume property (@(posedge clk) !(rst_n && was_setup) || (access && request_held));
+  assume property (@(posedge clk) !(rst_n && was_waiting) || (access && request_held));
   assume property (@(posedge clk) !access || was_setup || was_waiting);
   assume property (@(posedge clk) !was_completed || !penable);
 
