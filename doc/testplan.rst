@@ -135,6 +135,11 @@ Registers, modes and resets
      - IRQ_ENABLE, W1C and ``irq`` timing with RESTORE_ERROR as the source
    * - ``random_apb``
      - Long random APB traffic over the whole map with random data traffic
+   * - ``reg_read_pwdata``
+     - Every control register, the statistics window and both banks (loaded
+       with different random sets) read twice with PSTRB at 0 and PWDATA
+       given a new value in every wait state, which the APB protocol allows
+       in a read. The data must match the model and the loaded sets.
 
 Calibration statistics
 ----------------------
@@ -253,6 +258,17 @@ their reset configuration in these tests.
        lines place the SNAPSHOT 300 and 420 cycles after the update starts,
        inside the tests phase, whose offset test reads the active offsets
        through the port that the CRC walk then holds
+   * - ``loop_walks``
+     - SNAPSHOT and RELEASE pairs through an update, the RELEASE in s+52 so
+       that every walk finishes and the next SNAPSHOT two cycles later. One
+       line runs them from u0 + 1025 to u0 + 4096 (29 walks in the offset
+       slot), the other from u0 + 257 until n_last + 8122 (more than 140
+       walks), so the lock is free again before n_last + 8192 and the commit
+       waits for the last phase. The commit cycle seen at ``irq`` must lie
+       from n_last + 8192 to n_last + 8192 plus 48 cycles per walk and
+       outside every lock, and the committed coefficients and HEALTH fields
+       must match the model, which takes the commit cycle from the design
+       within those bounds. One more update follows.
    * - ``loop_soft_reset``
      - Soft reset at a random point of an update after a first one: no
        commit, both banks equal to the active set before the update,
@@ -598,7 +614,8 @@ Bound checkers
        three cycles later (skews) and then holds the shadow values of the
        commit, shadow copy still while busy
    * - ``tic_apb_checker``
-     - APB4 completer rules, requester stability while PREADY is low,
+     - APB4 completer rules, requester stability while PREADY is low (PWDATA
+       only in a write),
        registers and commands changed only by completed writes, the refused
        and held writes of the formal set ``regs``, IRQ_ENABLE, IRQ_STATUS and
        ``irq`` against reference registers, at most 192 wait states
@@ -616,8 +633,12 @@ Bound checkers
        field), the values of the last fill pass summing to zero unless
        CLAMPED is set, POWER_FLOOR read only in cycle u0 + 256
    * - ``tic_loop_checker``
-     - Commit cycle, program done before it, shadow writes of a loop only in
-       its slot, frozen loops kept, lane means, loop writes only in TRACK,
+     - Shadow writes of a loop only after its step fields are read and in
+       loop order, the commit never before n_last + 8192 nor under the lock,
+       and taken once the program has ended and the lock is free. In an
+       update that never saw the snapshot lock the program also ends before
+       the commit cycle, every loop writes only in its slot and the commit
+       comes in n_last + 8192 exactly. Frozen loops kept, lane means, loop writes only in TRACK,
        a frozen loop writes back its active values, the shadow vector of a
        learning loop summing to zero after its fill and at the commit
        unless CLAMPED is set
@@ -833,7 +854,7 @@ most of them are proved in another set:
   the loop engine does not write at all, which the write rule allows.
 * ``regs``, ``regs_irq`` and ``regs_wait``: the APB4 requester rules (a
   setup phase before every access phase, the request held while PREADY is
-  low, a transfer abandoned at ``rst_n``). ``regs_wait`` also assumes that the statistics
+  low, PWDATA only in a write, a transfer abandoned at ``rst_n``). ``regs_wait`` also assumes that the statistics
   engine acknowledges a read within 192 cycles, as the interface
   specification promises, and that the commit windows, restore checks and
   users of the bank's read port leave a free cycle at least every 64 cycles.

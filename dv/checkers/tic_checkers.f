@@ -13,3 +13,4 @@ dv/checkers/tic_loop_step_checker.sv
 dv/checkers/tic_monitor_checker.sv
 dv/checkers/tic_cover_checker.sv
 dv/checkers/tic_cal_bind.sv
+dv/checkers/tic_loop_commit_probe.sv

@@ -113,7 +113,45 @@ module tic_loop_checker
   assert property (ram_req |-> ram_gnt)
   else $error("loop engine lane RAM read not granted in its cycle");
 
-  // Shadow writes of a loop stay inside its slot of the program
+  // Shadow writes of a loop come after its step fields are read and in loop
+  // order. A snapshot walk holds the bank's read port for 48 cycles, and with
+  // more than six walks in a slot the later phases run late. We keep the slot
+  // and commit bounds only for updates that never saw the lock.
+  logic walked;
+  logic quiet;
+  logic [NumLoops-1:0] kinds_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset || !update_busy) walked <= 1'b0;
+    else if (lock_now) walked <= 1'b1;
+  end
+
+  assign quiet = !walked && !lock_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !running) kinds_written <= '0;
+    else if (loop_wr_en) kinds_written[loop_wr_kind] <= 1'b1;
+  end
+
+  function automatic logic after_step_read(input coef_kind_e kind,
+                                           input logic [LoopCycleWidth-1:0] cycle);
+    case (kind)
+      CoefOffset: return cycle > LoopCycleWidth'(SlotOffset);
+      CoefGain: return cycle > LoopCycleWidth'(SlotGain);
+      default: return cycle > LoopCycleWidth'(SlotSkew);
+    endcase
+  endfunction
+
+  function automatic logic later_written(input coef_kind_e kind,
+                                         input logic [NumLoops-1:0] written);
+    logic later;
+    later = 1'b0;
+    for (int loop = 0; loop < NumLoops; loop++) begin
+      if (loop > int'(kind) && written[loop]) later = 1'b1;
+    end
+    return later;
+  endfunction
+
   function automatic logic in_slot(input coef_kind_e kind, input logic [LoopCycleWidth-1:0] cycle);
     case (kind)
       CoefOffset: return cycle > LoopCycleWidth'(SlotOffset) && cycle < LoopCycleWidth'(SlotGain);
@@ -122,27 +160,44 @@ module tic_loop_checker
     endcase
   endfunction
 
+  writes_after_step_read :
+  assert property (loop_wr_en |-> running && after_step_read(loop_wr_kind, update_cycle))
+  else $error("loop engine wrote the shadow bank before the loop's step fields were read");
+
+  writes_in_loop_order :
+  assert property (loop_wr_en |-> !later_written(loop_wr_kind, kinds_written))
+  else $error("loop engine wrote a loop's shadow values after a later loop's");
+
   writes_in_slot :
-  assert property (loop_wr_en |-> running && in_slot(loop_wr_kind, update_cycle))
-  else $error("loop engine wrote the shadow bank outside the loop's slot");
+  assert property (loop_wr_en && quiet |-> in_slot(loop_wr_kind, update_cycle))
+  else $error("loop engine wrote outside the loop's slot in an update without walks");
 
   program_ends_before_commit :
-  assert property (running |-> update_cycle < LoopCycleWidth'(CommitCycle))
-  else $error("loop program still running in the commit cycle");
+  assert property (running && quiet |-> update_cycle < LoopCycleWidth'(CommitCycle))
+  else $error("loop program of an update without walks running in the commit cycle");
 
-  // Commit cycle: n_last + 8192, or the first later cycle without the lock.
-  // A soft reset acting at the end of that cycle discards the update.
+  // Commit cycle: n_last + 8192, or the first later cycle without the lock
+  // once the program has ended. A soft reset acting at the end of that cycle
+  // discards the update.
   commit_on_time :
-  assert property (due && update_busy && !lock_now && !soft_reset |-> commit_take)
-  else $error("loop commit did not take effect in cycle n_last + 8192");
+  assert property (due && update_busy && quiet && !soft_reset |-> commit_take)
+  else $error("loop commit of an update without walks not in cycle n_last + 8192");
+
+  commit_requested_when_ended :
+  assert property ((due || waiting) && update_busy && !running |-> commit_req)
+  else $error("loop program ended without requesting its commit");
 
   commit_after_lock :
   assert property (waiting && !lock_now && commit_req |-> commit_take)
-  else $error("loop commit waited although the snapshot lock was free");
+  else $error("loop commit waited after the program ended with the lock free");
 
   commit_not_early :
   assert property (commit_take |-> due || waiting)
   else $error("loop commit took effect before cycle n_last + 8192");
+
+  commit_not_locked :
+  assert property (commit_take |-> !lock_now)
+  else $error("loop commit took effect under the snapshot lock");
 
   mode_held :
   assert property (update_busy |-> mode_hold)
@@ -186,6 +241,9 @@ module tic_loop_checker
 
   commit_waited_for_lock :
   cover property (waiting && !lock_now && commit_take);
+
+  commit_waited_for_program :
+  cover property (waiting && running);
 
   // Formal twins
   //

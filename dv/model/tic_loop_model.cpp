@@ -406,7 +406,33 @@ uint32_t LoopEngine::gear() const {
 }
 
 bool LoopEngine::bank_port_bounded(uint64_t cycle) const {
-  return start_ != kNever && cycle >= start_ && cycle <= shadow_until_;
+  if (start_ == kNever || cycle < start_) return false;
+  return cycle <= shadow_until_ || (walks_late() && cycle < commit_);
+}
+
+bool LoopEngine::walks_late() const {
+  for (const uint64_t count : slot_walks_) {
+    if (count > kWalksAbsorbed) return true;
+  }
+  return false;
+}
+
+uint64_t LoopEngine::latest_commit() const {
+  return last_window_ + kLoopCommitDelay + kWalkDelay * walks_;
+}
+
+// A walk is in flight from a+1 to a+51 at the most, for a SNAPSHOT in cycle a
+void LoopEngine::count_walk(uint64_t first_cycle) {
+  constexpr uint64_t kWalkSpan = 51;
+  const uint64_t bounds[kSlots + 1] = {0, kReadStep[kOffset], kReadStep[kGain], kReadStep[kSkew],
+                                       kReadMonitors, kLoopCommitDelay - kUpdateStartDelay};
+  ++walks_;
+  for (int slot = 0; slot < kSlots; ++slot) {
+    if (first_cycle + kWalkSpan >= start_ + bounds[slot] &&
+        first_cycle < start_ + bounds[slot + 1]) {
+      ++slot_walks_[slot];
+    }
+  }
 }
 
 bool LoopEngine::shadow_open(uint64_t cycle) const { return bank_port_bounded(cycle); }
@@ -477,6 +503,8 @@ bool LoopEngine::clock(uint64_t cycle, const Inputs& inputs, CoefBank& bank) {
   const Statistics& stats = *inputs.statistics;
   irq_events_ = 0;
   count_starvation(inputs);
+  const bool walk_began = inputs.snapshot_in_flight && !in_flight_before_;
+  in_flight_before_ = inputs.snapshot_in_flight;
 
   // A soft reset discards the update in flight and clears the calibration
   // state. The shadow reload of the same edge is exact from the next cycle.
@@ -511,9 +539,13 @@ bool LoopEngine::clock(uint64_t cycle, const Inputs& inputs, CoefBank& bank) {
         wait_from_ = kNever;
         commit_ = kNever;
         ++updates_started_;
+        walks_ = 0;
+        slot_walks_ = {};
+        if (inputs.snapshot_in_flight) count_walk(start_);
       }
       break;
     case Phase::kStarting:
+      if (walk_began) count_walk(cycle);
       read_config(config_, inputs.config, cycle - start_);
       if (cycle == start_ + kReadStep[kSkew]) {
         compute(inputs, bank);
@@ -521,6 +553,7 @@ bool LoopEngine::clock(uint64_t cycle, const Inputs& inputs, CoefBank& bank) {
       }
       break;
     case Phase::kComputed:
+      if (walk_began) count_walk(cycle);
       read_config(config_, inputs.config, cycle - start_);
       if (stats.loop_committed()) {
         commit(cycle);

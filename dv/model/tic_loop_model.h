@@ -237,6 +237,15 @@ UpdateResult compute_update(const StatSums& sums, uint32_t log_windows, const Lo
 // the monitors, their IRQ_STATUS bits and the gear counts take their new
 // values at the edge that ends cycle a.
 //
+// A snapshot walk holds the bank's read port for 48 cycles. Every slot of
+// the update absorbs six walks, and with more in one slot the later phases
+// may run late, so the commit may come after n_last + 8192 once the last
+// phase has ended. The model cannot time the phases, so from the first
+// cycle in which it would commit up to n_last + 8192 + 48 W, for W walks
+// during the update, commit_open() is true and the commit follows the
+// design's choice, given through the Model. The bank port and the SHADOW
+// registers stay open up to the commit.
+//
 // REASON reads 9 from the cycle after n_last + 8192 while the commit waits
 // for the snapshot lock. Whether it already reads 9 in cycle n_last + 8192
 // is not fixed, so reason_open() leaves that one cycle unchecked.
@@ -253,6 +262,7 @@ class LoopEngine {
     bool started = false;      // an accumulation starts at this edge
     bool restore_match = false;
     bool snap_lock = false;    // STATUS.SNAP_LOCK in this cycle
+    bool snapshot_in_flight = false;
     LoopConfig config;         // as it stands in this cycle
     CoefSet active;            // as it stands in this cycle
   };
@@ -270,6 +280,14 @@ class LoopEngine {
     return phase_ == Phase::kComputed && !soft_reset &&
            statistics.loop_commit_due(cycle, snap_lock);
   }
+
+  // Whether the commit may wait for late phases in cycle `cycle`
+  bool commit_open(uint64_t cycle) const {
+    return phase_ == Phase::kComputed && walks_late() && cycle <= latest_commit();
+  }
+  uint64_t walks() const { return walks_; }
+  bool walks_late() const;
+  uint64_t latest_commit() const;
 
   // Registers as they read in the current cycle
   bool busy() const { return phase_ != Phase::kIdle; }
@@ -331,6 +349,15 @@ class LoopEngine {
   uint64_t commit_ = kNever;
   uint64_t commit_end_ = 0;
   uint64_t updates_started_ = 0;
+
+  // Snapshot walks of the update, in all and by slot
+  static constexpr int kSlots = 5;
+  static constexpr uint64_t kWalksAbsorbed = 6;
+  static constexpr uint64_t kWalkDelay = 48;
+  void count_walk(uint64_t first_cycle);
+  bool in_flight_before_ = false;
+  uint64_t walks_ = 0;
+  std::array<uint64_t, kSlots> slot_walks_{};
 };
 
 template <typename Read>

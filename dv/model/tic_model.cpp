@@ -34,6 +34,7 @@ struct Model::State {
   LoopEngine loop;
   uint64_t cycle = 0;
   int port_choice = -1;   // the design's port state in a bounded cycle
+  int commit_choice = -1;  // the design's loop commit in an open cycle
   int previous_age = 0;   // snapshot_age() of the cycle before
 
   // Access phase in progress and the lane RAM port as the design shows it
@@ -127,9 +128,12 @@ struct Model::State {
   // cycles on.
   void show_loop_commit() {
     sequencer.set_loop_commit_due(
-        loop.commit_due(cycle, statistics, sequencer.snap_lock(),
+        loop.commit_due(cycle, statistics, sequencer.snap_lock() || loop_held(),
                         sequencer.soft_reset_pending()));
   }
+
+  // The design's last phase has not ended in an open cycle
+  bool loop_held() const { return commit_choice == 0 && loop.commit_open(cycle); }
 };
 
 Model::Model() : state_(std::make_unique<State>()) { state_->reset(); }
@@ -168,8 +172,10 @@ void Model::tick() {
   }
 
   const RegisterFile::Access access = s.decode();
+  const bool loop_held = s.loop_held();
   ++s.cycle;
   s.port_choice = -1;
+  s.commit_choice = -1;
   s.stat_port_choice = -1;
   s.previous_age = s.sequencer.snapshot_age();
   const bool clean = access.ready && !access.error;
@@ -192,6 +198,7 @@ void Model::tick() {
   capture.track = s.sequencer.mode() == kModeTrack;
   capture.soft_reset = s.sequencer.soft_reset_pending();
   capture.snap_lock = s.sequencer.snap_lock();
+  capture.program_late = loop_held;
   capture.config = s.capture_config();
 
   // What the loop engine sees in this cycle
@@ -200,6 +207,7 @@ void Model::tick() {
   loop.track = capture.track;
   loop.soft_reset = capture.soft_reset;
   loop.snap_lock = capture.snap_lock;
+  loop.snapshot_in_flight = s.sequencer.snapshot_in_flight();
   loop.config = s.loop_config();
   loop.active = s.bank.active_set();
   const bool update_busy = s.loop.busy();
@@ -257,6 +265,15 @@ int Model::port_age() const {
 }
 
 void Model::follow_port(bool busy) { state_->port_choice = busy ? 1 : 0; }
+
+bool Model::loop_commit_open() const {
+  return state_->in.rst_n && state_->loop.commit_open(state_->cycle);
+}
+
+void Model::follow_loop_commit(bool take) {
+  state_->commit_choice = take ? 1 : 0;
+  state_->show_loop_commit();
+}
 
 const Statistics& Model::statistics() const { return state_->statistics; }
 

@@ -69,7 +69,9 @@ class LoopEngine;
 //
 // The loop engine is modelled per update (see LoopEngine). Its commit, the
 // commit window, UPDATE_BUSY, UPDATE_COUNT, HEALTH_*, GEAR, the monitors,
-// the starvation counter and their IRQ_STATUS bits are exact. While an
+// the starvation counter and their IRQ_STATUS bits are exact, except that an
+// update with more than six snapshot walks in a slot takes its commit cycle
+// from the design (loop_commit_open() below). While an
 // update runs, from n_last + 48 to n_last + 1023, the engine may read the
 // bank at any time, so coefficient transfers are bounded as in the snapshot
 // walk, and the SHADOW registers are open while it writes them. REASON is
@@ -130,6 +132,13 @@ class Model {
   };
   const LoopEngine& loop() const;
   ReadBound read_bound(uint32_t offset, uint64_t taken) const;
+
+  // An update with more than six snapshot walks in a slot may commit late.
+  // loop_commit_open() tells whether the current cycle is one the commit
+  // may still wait in, and follow_loop_commit() makes the model take the
+  // design's choice of it until the next tick(). Call eval() again after it.
+  bool loop_commit_open() const;
+  void follow_loop_commit(bool take);
 
   // Statistics registers
   const Statistics& statistics() const;

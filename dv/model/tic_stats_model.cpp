@@ -309,9 +309,10 @@ void Statistics::clock(uint64_t cycle, const Inputs& inputs) {
 
   // The loop commit, in the first cycle from n_last + 8192 in which
   // STATUS.SNAP_LOCK reads 0
-  const bool loop_commit = loop_commit_due(cycle, inputs.snap_lock);
+  const bool loop_commit = loop_commit_due(cycle, inputs.snap_lock || inputs.program_late);
   loop_committed_ = loop_commit;
   if (loop_commit) ended_ = false;
+  if (ended_ && inputs.program_late) port_busy_until_ = std::max(port_busy_until_, cycle + 1);
 
   started_ = inputs.track_next && (!inputs.track || inputs.soft_reset || loop_commit);
   if (started_) {

@@ -124,6 +124,7 @@ class Statistics {
     bool track_next = false;  // TRACK in force after this edge
     bool soft_reset = false;  // a soft reset acts at this edge
     bool snap_lock = false;
+    bool program_late = false;  // the loop's last phase may not have ended
     Config config;
   };
 

@@ -5,8 +5,10 @@
 #include <sstream>
 
 #include "Vtic_top.h"
+#include "Vtic_top__Dpi.h"
 #include "tic_regs.h"
 #include "tic_stats_model.h"
+#include "svdpi.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -56,6 +58,8 @@ Env::Env(const Options& options_in)
     trace_to_ = colon == std::string::npos ? UINT64_MAX : std::stoull(range.substr(colon + 1));
   }
   top_.reset(new Vtic_top(context_.get()));
+  commit_probe_ = svGetScopeFromName("TOP.tic_top.u_loop_commit_probe");
+  if (commit_probe_ == nullptr) fail("no loop commit probe bound in tic_top");
   in.rst_n = false;
   drive();
   top_->clk = 0;
@@ -132,6 +136,7 @@ void Env::step() {
   sample(now.seen);
   follow_walk(now);
   follow_stat_port(now);
+  follow_loop_commit(now);
   now.compared = comparing_;
   now.snapshot_in_flight = model.snapshot_in_flight();
   now.snapshot_age = model.snapshot_age();
@@ -320,6 +325,16 @@ void Env::follow_stat_port(Cycle& now) {
        (waited >= static_cast<int64_t>(tic::kPairReadLimit)
             ? "at the bound of " + std::to_string(tic::kPairReadLimit) + " cycles"
             : std::string("with no window or loop pass that could use the lane RAM port")));
+}
+
+// In an update with more than six walks in a slot the model commits when
+// the design does, within the cycles the specification leaves open. The
+// test checks the cycle at irq.
+void Env::follow_loop_commit(Cycle& now) {
+  if (!model.loop_commit_open()) return;
+  svSetScope(commit_probe_);
+  model.follow_loop_commit(tic_loop_commit_take() != 0);
+  now.expected = model.eval(now.in);
 }
 
 void Env::narrow_walk(const Cycle& now, int earliest, int latest, const std::string& what) {

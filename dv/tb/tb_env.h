@@ -106,6 +106,7 @@ class Env {
   const Cycle* read_taken() const;
   void follow_walk(Cycle& cycle);
   void follow_stat_port(Cycle& cycle);
+  void follow_loop_commit(Cycle& cycle);
   void narrow_walk(const Cycle& cycle, int earliest, int latest, const std::string& what);
   void check_walk_results(const Cycle& cycle);
   void track_snapshot(const Cycle& cycle);
@@ -113,6 +114,7 @@ class Env {
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtic_top> top_;
+  void* commit_probe_ = nullptr;
   std::deque<Cycle> history_;
   std::vector<Entry> drivers_;
   std::vector<Entry> monitors_;

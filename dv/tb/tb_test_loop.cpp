@@ -134,9 +134,9 @@ void test_loop_walks(Bench& bench) {
   constexpr uint64_t kWalkSpan = 51;  // a walk ends by s+51
   constexpr uint64_t kReleaseAfter = 52;
   constexpr uint64_t kWalksAbsorbed = 6;
-  constexpr uint64_t kSlots[] = {tic::kReadTests, tic::kReadStep[0], tic::kReadStep[1],
-                                 tic::kReadStep[2], tic::kReadMonitors, tic::kLoopCommitDelay -
-                                                                            tic::kUpdateStartDelay};
+  constexpr uint64_t kSlots[] = {tic::kReadTests,    tic::kReadStep[0],
+                                 tic::kReadStep[1],  tic::kReadStep[2],
+                                 tic::kReadMonitors, tic::kLoopCommitDelay - tic::kUpdateStartDelay};
   Env& env = bench.env;
   Host& host = bench.host;
   Apb& apb = bench.apb;
@@ -176,7 +176,8 @@ void test_loop_walks(Bench& bench) {
   for (size_t slot = 0; slot + 1 < std::size(kSlots); ++slot) {
     uint64_t count = 0;
     for (const auto& walk : walks) {
-      count += walk.first + kWalkSpan >= u0 + kSlots[slot] && walk.first + 1 < u0 + kSlots[slot + 1];
+      count += walk.first + kWalkSpan >= u0 + kSlots[slot] &&
+               walk.first + 1 < u0 + kSlots[slot + 1];
     }
     most = std::max(most, count);
   }
@@ -206,7 +207,8 @@ void test_loop_walks(Bench& bench) {
          ", irq shows cycle " + std::to_string(a));
   }
   run.check_update("update 1, " + std::to_string(walks.size()) + " walks");
-  std::printf("loop_walks: %zu walks from u0 + %llu, at most %llu in one slot, commit in n_last + %llu\n",
+  std::printf("loop_walks: %zu walks from u0 + %llu, at most %llu in one slot, "
+              "commit in n_last + %llu\n",
               walks.size(), static_cast<unsigned long long>(walks.front().first - u0),
               static_cast<unsigned long long>(most), static_cast<unsigned long long>(a - n_last));
 

@@ -502,7 +502,10 @@ void test_reg_read_pwdata(Bench& bench) {
   uint64_t moved = 0;
   auto read = [&](uint32_t addr) {
     const ApbResult result = apb.read(addr);
-    if (result.error) fail("cycle " + std::to_string(env.cycle()) + ": read of " + hex(addr) + " failed with PSLVERR");
+    if (result.error) {
+      fail("cycle " + std::to_string(env.cycle()) + ": read of " + hex(addr) +
+           " failed with PSLVERR");
+    }
     ++reads;
     moved += result.waits > 0;
     return result.data;
@@ -517,7 +520,8 @@ void test_reg_read_pwdata(Bench& bench) {
           const int32_t value = sign_extend(read(coef_addr(in_active, kind, lane)),
                                             field_bits(kind));
           if (value != coef_value(expected, kind, lane)) {
-            fail("cycle " + std::to_string(env.cycle()) + ": " + (in_active ? "ACTIVE" : "SHADOW") + " lane " + std::to_string(lane) +
+            fail("cycle " + std::to_string(env.cycle()) + ": " +
+                 (in_active ? "ACTIVE" : "SHADOW") + " lane " + std::to_string(lane) +
                  " reads " + std::to_string(value) + ", loaded " +
                  std::to_string(coef_value(expected, kind, lane)));
           }

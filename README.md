@@ -323,7 +323,7 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | A legal period-4 pattern of gains, skews and ±31 LSB offsets leaves a -94.9 dBFS offset spur at fs/2 with host-loaded ideal coefficients, against the path's -95 dBFS share. | `make test` (oracle case `period4_offsets`, listed). The truncated gain rows lose 0 to 2.2 units of 2^-6 LSB depending on the lane's Booth digits, and the rounding of dr adds a bias that follows the lane's skew. The offset loop absorbs both in TRACK. |
 | During pull-in the skew errors carry a ramp of up to about 6 skew LSB per update. | When lane powers differ by more than about 3 % the deviation shift d is 1 or more, and the floors of dp and dr, the same on every lane, add the same term to every pair statistic. Converged sets have d = 0, and the ramp moved no image figure of the study (review case N3). |
 | DC_SHIFT values above 10 are reserved. | The 15-bit mantissas resolve SP - SR only to about 2^-14 of SP, so a larger shift no longer guarantees a usable skew normaliser. The arithmetic stays bit-exactly specified, and the unit bench draws DC_SHIFT up to 24 against the model. |
-| More than six snapshot walks inside one slot of an update delay the later phases and the commit, which the C++ model does not follow. | The tests phase has 325 cycles to spare and every walk holds the bank port for 48 (*Pecos-TIADC interface specification*, Loop update timing). No test starts that many walks in one update. |
+| With more than six snapshot walks in one slot of an update the harness takes the commit cycle from the design, and checks it only against bounds: from n_last + 8192 to n_last + 8192 plus 48 cycles per walk, and outside the lock. | The C++ model does not time the loop program's phases, so it cannot say when the last phase ends (*Pecos-TIADC interface specification*, Loop update timing). The committed values, the HEALTH fields and every port after the commit are compared with the model as usual (`loop_walks`). |
 | The loop engine's proofs end where the fill returns, so the zero-sum of the committed vector and the rule that the engine writes the shadow bank only in TRACK are checked in simulation only. The cover traces of the five loop sets start from states that meet the proved invariants, not from reset. | The frozen write-back (which the set `frozen` assumes at the bank) and the zero-sum fill are proved by induction in sets `loop` to `loop_zero`, five layers that each assume only layers proved without them, because one induction over all invariants did not finish in 20 minutes. The fill lies more than 1,000 cycles into an update, beyond a cover trace from reset. The bound checkers assert the commit sums and the TRACK rule in every test. |
 | The lane-mean assertion on committed gains and skews covers only loops that learned without a clamped lane. | After a clamp that follows the zero-sum step the lane mean may legitimately leave ±16 LSB, as the calibration algorithm allows. |
 | The area savings depend on the flow keeping the arithmetic leaf modules. | The kept full-adder, majority, compressor, Booth row and tree modules are mapped one by one; flattened, the flow's final mapping would rebuild the chains as fast adders. |
