@@ -361,23 +361,54 @@ op('More', 'RangeHigh')
 op('Load', 'RangeHigh', cond='Flag')
 op('Add', 'Total', write=1, dst='Total', next='Return')
 
-# Zero-sum fill over the shadow copy, three passes
-note('zero-sum fill: v = sat(v - m - below, lo, hi)')
+# Zero-sum fill over the shadow copy: two spread passes, then the settle
+# pass. Each spread pass divides |T| by the n free lanes, restoring and one
+# quotient bit per lane step, with the remainder above the quotient in acc
+# and D = (n << 16) - 1, so that acc > D is acc >= n << 16 and the subtract
+# sets the quotient bit.
+note('spread: q = |T| / n in b, rest in tmp')
 label('fill')
+op('Load', 'FreeCount')
+op('ShiftWide', -16)
+op('Sub', 1, dst='RegE')
+op('Load', 'Total')
+op('Load', 'Acc', neg='IfNegative')
+label('fill_divide')
+op('ShiftWide', -1)
+op('More', 'RegE')
+op('Sub', 'RegE', cond='Flag', next='Lane', target='fill_divide')
+op(dst='RegE')
+op('Shift', 16, dst='Tmp')
+op('ShiftWide', -16)
+op('Sub', 'RegE')
+op('Load', 'Acc', neg='Always', dst='RegB')
+
+note('v = sat(v - sign(T) (q + below), lo, hi)')
 op(act='FillStart')
 label('fill_lane')
 op(coef=1, shadow=1)
 op('Load', 'Coef')
-op('Sub', 'FillMean', cin='Fill')
+op('Sub', 'RegB', neg='Fill', cin='Fill')
 op('Less', 'RangeLow')
 op('Load', 'RangeLow', cond='Flag')
 op('More', 'RangeHigh')
 op('Load', 'RangeHigh', cond='Flag')
-op('More', 'RangeLow', write=1)
-op('Less', 'RangeHigh', act='MarkClamped')
-op('Add', 'Total', dst='Total', act='MarkClamped', next='Lane', target='fill_lane')
+op('Add', 'Total', dst='Total', write=1, next='Lane', target='fill_lane')
 op(next='Pass', target='fill')
-op(next='Return')
+
+note('settle: v\' = sat(v - R, lo, hi), R = R + v\' - v')
+op(act='FillStart')
+op('Load', 'FillTotal', dst='Total')
+label('settle_lane')
+op(coef=1, shadow=1)
+op('Load', 'Coef')
+op('Sub', 'Total', dst='Tmp')
+op('Less', 'RangeLow')
+op('Load', 'RangeLow', cond='Flag')
+op('More', 'RangeHigh')
+op('Load', 'RangeHigh', cond='Flag')
+op('Sub', 'Tmp', dst='Total', write=1, next='Lane', target='settle_lane')
+op(act='FillEnd', next='Return')
 
 # Frozen loop: its active values to the shadow copy
 note('frozen loop: copy the active values')
@@ -447,9 +478,33 @@ def emit(out):
     out.write('      default: ;\n    endcase\n  end\n\nendmodule\n')
 
 
+def successors(pc):
+    ins = PROGRAM[pc]
+    kind = ins['next']
+    target = LABELS.get(ins['target'])
+    if kind in ('NextJump', 'NextCall'):
+        return [target]
+    if kind == 'NextReturn':
+        return [at + 1 for at, other in enumerate(PROGRAM) if other['next'] == 'NextCall']
+    if kind == 'NextCommit':
+        return []
+    if kind == 'NextWait':
+        return [pc, pc + 1]
+    return [pc + 1] if target is None else [pc + 1, target]
+
+
+# The bank's read port is never asked for in two cycles in a row
+def check_reads():
+    for pc, ins in enumerate(PROGRAM):
+        for at in successors(pc) if ins['coef'] else []:
+            if PROGRAM[at]['coef']:
+                sys.exit(f'bank read at {at} may directly follow the one at {pc}')
+
+
 if __name__ == '__main__':
     if len(PROGRAM) > 512:
         sys.exit('program longer than the table')
+    check_reads()
     with open('rtl/tic_loop_program_rom.sv', 'w') as handle:
         emit(handle)
     print(f'{len(PROGRAM)} instructions')

@@ -37,7 +37,7 @@ module tic_loop
 );
 
   localparam int unsigned ClassInputWidth = PairSumWidth + 1;
-  localparam int unsigned MeanShift = 4;
+  localparam int unsigned LaneCountWidth = LaneIdxWidth + 1;
 
   // Program
   loop_instr_t instr;
@@ -98,7 +98,16 @@ module tic_loop
   logic [NumLoops-1:0][StepWidth-1:0] largest;
   logic [VectorSumWidth-1:0] total;
   logic [VectorSumWidth-1:0] fill_total;
+  logic fill_negative;
   logic fill_below;
+  logic fill_rotate;
+  logic [LaneIdxWidth-1:0] fill_rank;
+  logic [LaneCountWidth-1:0] above_low_count;
+  logic [LaneCountWidth-1:0] below_high_count;
+  logic at_low;
+  logic at_high;
+  logic lane_free;
+  logic [LaneIdxWidth-1:0] bank_lane;
   logic [NumLoops-1:0] conv_next;
   logic [NumLoops-1:0] div_next;
   logic [NumLoops-1:0][MonitorRunWidth-1:0] conv_run;
@@ -375,7 +384,9 @@ module tic_loop
       SrcRangeLow: operand = LoopAccWidth'(range_low);
       SrcRangeHigh: operand = LoopAccWidth'(range_high);
       SrcTotal: operand = LoopAccWidth'(signed'(total));
-      SrcFillMean: operand = LoopAccWidth'(signed'(fill_total[VectorSumWidth-1:MeanShift]));
+      SrcFillTotal: operand = LoopAccWidth'(signed'(fill_total));
+      SrcFreeCount: operand = LoopAccWidth'(total[VectorSumWidth-1] ? below_high_count :
+          above_low_count);
       SrcLargest: operand = LoopAccWidth'(largest[loop_sel]);
       SrcConvThreshold: operand = LoopAccWidth'(conv_threshold);
       SrcDivThreshold: operand = LoopAccWidth'(div_threshold);
@@ -404,9 +415,14 @@ module tic_loop
     endcase
   end
 
-  // v[l] - m - ((l - r) mod 16 < rest), with m = T >>> 4, rest = T mod 16
-  // and r the update count mod 16
-  assign fill_below = lane - update_count[LaneIdxWidth-1:0] < fill_total[MeanShift-1:0];
+  // Spread pass: v - sign(T) (q + below). A lane is free unless it sits at
+  // the limit the pass pushes toward, and below holds for the first rest
+  // free lanes in the visiting order, with rest in Tmp.
+  assign at_low = acc[CoefWidth-1:0] == range_low;
+  assign at_high = acc[CoefWidth-1:0] == range_high;
+  assign fill_negative = fill_total[VectorSumWidth-1];
+  assign lane_free = fill_negative ? !at_high : !at_low;
+  assign fill_below = lane_free && fill_rank < tmp[LaneIdxWidth-1:0];
 
   tic_loop_alu u_alu (
       .clk(clk),
@@ -421,6 +437,7 @@ module tic_loop
       .shift_operand(shift_operand),
       .dither(lfsr),
       .fill_below(fill_below),
+      .fill_negative(fill_negative),
       .acc(acc),
       .result(result),
       .flag(flag),
@@ -509,7 +526,8 @@ module tic_loop
     end
   end
 
-  // Vector sum, largest step and CLAMPED of each loop
+  // Vector sum, largest step and CLAMPED of each loop. CLAMPED follows the
+  // writes of the last pass, so the settle pass decides it.
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       clamped <= '0;
@@ -519,7 +537,32 @@ module tic_loop
       if (instr.dst == DstConvNext) conv_next[loop_sel] <= !flag;
       if (instr.dst == DstDivNext) div_next[loop_sel] <= !flag;
       if (instr.act == ActFillStart) clamped[loop_sel] <= 1'b0;
-      if (instr.act == ActMarkClamped && !flag) clamped[loop_sel] <= 1'b1;
+      if (instr.write && learn[loop_sel] && (at_low || at_high)) clamped[loop_sel] <= 1'b1;
+    end
+  end
+
+  // Fill state: lanes written off each limit since the loop or pass began,
+  // rank of the free lane, and the rotated visiting order
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      above_low_count <= '0;
+      below_high_count <= '0;
+      fill_rank <= '0;
+      fill_rotate <= 1'b0;
+    end else if (go) begin
+      if (instr.act == ActSetLoop || instr.act == ActFillStart) begin
+        above_low_count <= '0;
+        below_high_count <= '0;
+      end else if (instr.write) begin
+        above_low_count <= above_low_count + LaneCountWidth'(!at_low);
+        below_high_count <= below_high_count + LaneCountWidth'(!at_high);
+      end
+
+      if (instr.act == ActFillStart) fill_rank <= '0;
+      else if (instr.cin == CinFill && lane_free) fill_rank <= fill_rank + 1'b1;
+
+      if (instr.act == ActFillStart) fill_rotate <= 1'b1;
+      if (instr.act == ActFillEnd) fill_rotate <= 1'b0;
     end
   end
 
@@ -602,13 +645,16 @@ module tic_loop
 
   always_ff @(posedge coef_clk) coef <= seq.rd_data;
 
+  // The fill visits the lanes from r = UPDATE_COUNT mod 16 on
+  assign bank_lane = fill_rotate ? lane + update_count[LaneIdxWidth-1:0] : lane;
+
   assign seq.rd_req = running && instr.coef;
   assign seq.rd_active = !instr.shadow;
   assign seq.rd_kind = coef_kind_e'(loop_sel);
-  assign seq.rd_lane = lane;
+  assign seq.rd_lane = bank_lane;
   assign seq.wr_en = go && instr.write;
   assign seq.wr_kind = coef_kind_e'(loop_sel);
-  assign seq.wr_lane = lane;
+  assign seq.wr_lane = bank_lane;
   assign seq.wr_data = acc[CoefWidth-1:0];
 
   // Commit and mode hold

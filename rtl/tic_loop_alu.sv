@@ -24,6 +24,7 @@ module tic_loop_alu
     input logic [6:0] shift_operand,
     input logic [DitherWidth-1:0] dither,
     input logic fill_below,
+    input logic fill_negative,
 
     output logic [LoopAccWidth-1:0] acc,
     output logic [LoopAccWidth-1:0] result,
@@ -82,14 +83,15 @@ module tic_loop_alu
   // Adder: a + (b ^ invert) + carry_in. NegIfNegative only ever comes with
   // the accumulator as operand, so the sign is taken from acc, which keeps
   // the operand select out of the invert fan-out.
-  assign negate = neg == NegAlways || (neg == NegIfNegative && acc[LoopAccWidth-1]);
+  assign negate = neg == NegAlways || (neg == NegIfNegative && acc[LoopAccWidth-1]) ||
+      (neg == NegFill && fill_negative);
 
   always_comb begin
     invert = negate;
     if (alu == AluSub || alu == AluLess || alu == AluMore) invert = !negate;
     carry_in = invert;
     if (cin == CinDither) carry_in = round_carry;
-    else if (cin == CinFill) carry_in = !fill_below;
+    else if (cin == CinFill) carry_in = invert ^ fill_below;
   end
 
   assign add_a = alu == AluLoad ? '0 : {acc[LoopAccWidth-1], acc};

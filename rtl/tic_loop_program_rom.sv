@@ -514,7 +514,7 @@ module tic_loop_program_rom
       end
       114: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(256);
+        instr.target = LoopPcWidth'(277);
       end
       // gain loop
       115: begin
@@ -573,7 +573,7 @@ module tic_loop_program_rom
       end
       127: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(256);
+        instr.target = LoopPcWidth'(277);
       end
       // skew loop
       128: begin
@@ -788,7 +788,7 @@ module tic_loop_program_rom
       end
       178: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(260);
+        instr.target = LoopPcWidth'(281);
       end
       179: begin
         instr.alu = AluLoad;
@@ -842,7 +842,7 @@ module tic_loop_program_rom
       end
       190: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(260);
+        instr.target = LoopPcWidth'(281);
       end
       191: begin
         instr.next = NextLane;
@@ -861,7 +861,7 @@ module tic_loop_program_rom
       end
       195: begin
         instr.next = NextCall;
-        instr.target = LoopPcWidth'(256);
+        instr.target = LoopPcWidth'(277);
       end
       // monitors
       196: begin
@@ -1072,167 +1072,272 @@ module tic_loop_program_rom
         instr.write = 1'b1;
         instr.next = NextReturn;
       end
-      // zero-sum fill: v = sat(v - m - below, lo, hi)
+      // spread: q = |T| / n in b, rest in tmp
       243: begin
-        instr.act = ActFillStart;
+        instr.alu = AluLoad;
+        instr.src = SrcFreeCount;
       end
       244: begin
-        instr.coef = 1'b1;
-        instr.shadow = 1'b1;
+        instr.alu = AluShiftWide;
+        instr.src = SrcImm;
+        instr.imm = -LoopImmWidth'(16);
       end
       245: begin
-        instr.alu = AluLoad;
-        instr.src = SrcCoef;
+        instr.alu = AluSub;
+        instr.src = SrcImm;
+        instr.dst = DstRegE;
+        instr.imm = LoopImmWidth'(1);
       end
       246: begin
-        instr.alu = AluSub;
-        instr.src = SrcFillMean;
-        instr.cin = CinFill;
+        instr.alu = AluLoad;
+        instr.src = SrcTotal;
       end
       247: begin
-        instr.alu = AluLess;
-        instr.src = SrcRangeLow;
+        instr.alu = AluLoad;
+        instr.src = SrcAcc;
+        instr.neg = NegIfNegative;
       end
       248: begin
-        instr.alu = AluLoad;
-        instr.src = SrcRangeLow;
-        instr.cond = CondFlag;
+        instr.alu = AluShiftWide;
+        instr.src = SrcImm;
+        instr.imm = -LoopImmWidth'(1);
       end
       249: begin
         instr.alu = AluMore;
-        instr.src = SrcRangeHigh;
+        instr.src = SrcRegE;
       end
       250: begin
+        instr.alu = AluSub;
+        instr.src = SrcRegE;
+        instr.cond = CondFlag;
+        instr.next = NextLane;
+        instr.target = LoopPcWidth'(248);
+      end
+      251: begin
+        instr.dst = DstRegE;
+      end
+      252: begin
+        instr.alu = AluShift;
+        instr.src = SrcImm;
+        instr.dst = DstTmp;
+        instr.imm = LoopImmWidth'(16);
+      end
+      253: begin
+        instr.alu = AluShiftWide;
+        instr.src = SrcImm;
+        instr.imm = -LoopImmWidth'(16);
+      end
+      254: begin
+        instr.alu = AluSub;
+        instr.src = SrcRegE;
+      end
+      255: begin
+        instr.alu = AluLoad;
+        instr.src = SrcAcc;
+        instr.neg = NegAlways;
+        instr.dst = DstRegB;
+      end
+      // v = sat(v - sign(T) (q + below), lo, hi)
+      256: begin
+        instr.act = ActFillStart;
+      end
+      257: begin
+        instr.coef = 1'b1;
+        instr.shadow = 1'b1;
+      end
+      258: begin
+        instr.alu = AluLoad;
+        instr.src = SrcCoef;
+      end
+      259: begin
+        instr.alu = AluSub;
+        instr.src = SrcRegB;
+        instr.neg = NegFill;
+        instr.cin = CinFill;
+      end
+      260: begin
+        instr.alu = AluLess;
+        instr.src = SrcRangeLow;
+      end
+      261: begin
+        instr.alu = AluLoad;
+        instr.src = SrcRangeLow;
+        instr.cond = CondFlag;
+      end
+      262: begin
+        instr.alu = AluMore;
+        instr.src = SrcRangeHigh;
+      end
+      263: begin
         instr.alu = AluLoad;
         instr.src = SrcRangeHigh;
         instr.cond = CondFlag;
       end
-      251: begin
-        instr.alu = AluMore;
-        instr.src = SrcRangeLow;
-        instr.write = 1'b1;
-      end
-      252: begin
-        instr.alu = AluLess;
-        instr.src = SrcRangeHigh;
-        instr.act = ActMarkClamped;
-      end
-      253: begin
+      264: begin
         instr.alu = AluAdd;
         instr.src = SrcTotal;
         instr.dst = DstTotal;
-        instr.act = ActMarkClamped;
+        instr.write = 1'b1;
         instr.next = NextLane;
-        instr.target = LoopPcWidth'(244);
+        instr.target = LoopPcWidth'(257);
       end
-      254: begin
+      265: begin
         instr.next = NextPass;
         instr.target = LoopPcWidth'(243);
       end
-      255: begin
-        instr.next = NextReturn;
+      // settle: v' = sat(v - R, lo, hi), R = R + v' - v
+      266: begin
+        instr.act = ActFillStart;
       end
-      // frozen loop: copy the active values
-      256: begin
+      267: begin
+        instr.alu = AluLoad;
+        instr.src = SrcFillTotal;
+        instr.dst = DstTotal;
+      end
+      268: begin
         instr.coef = 1'b1;
+        instr.shadow = 1'b1;
       end
-      257: begin
+      269: begin
         instr.alu = AluLoad;
         instr.src = SrcCoef;
       end
-      258: begin
+      270: begin
+        instr.alu = AluSub;
+        instr.src = SrcTotal;
+        instr.dst = DstTmp;
+      end
+      271: begin
+        instr.alu = AluLess;
+        instr.src = SrcRangeLow;
+      end
+      272: begin
+        instr.alu = AluLoad;
+        instr.src = SrcRangeLow;
+        instr.cond = CondFlag;
+      end
+      273: begin
+        instr.alu = AluMore;
+        instr.src = SrcRangeHigh;
+      end
+      274: begin
+        instr.alu = AluLoad;
+        instr.src = SrcRangeHigh;
+        instr.cond = CondFlag;
+      end
+      275: begin
+        instr.alu = AluSub;
+        instr.src = SrcTmp;
+        instr.dst = DstTotal;
         instr.write = 1'b1;
         instr.next = NextLane;
-        instr.target = LoopPcWidth'(256);
+        instr.target = LoopPcWidth'(268);
       end
-      259: begin
+      276: begin
+        instr.act = ActFillEnd;
+        instr.next = NextReturn;
+      end
+      // frozen loop: copy the active values
+      277: begin
+        instr.coef = 1'b1;
+      end
+      278: begin
+        instr.alu = AluLoad;
+        instr.src = SrcCoef;
+      end
+      279: begin
+        instr.write = 1'b1;
+        instr.next = NextLane;
+        instr.target = LoopPcWidth'(277);
+      end
+      280: begin
         instr.next = NextReturn;
       end
       // pair statistic: q = 2 a dr - b dp - b dp'
-      260: begin
+      281: begin
         instr.ram = 1'b1;
       end
-      261: begin
+      282: begin
         instr.alu = AluLoad;
         instr.src = SrcMantP16;
         instr.ram = 1'b1;
       end
-      262: begin
+      283: begin
         instr.alu = AluSub;
         instr.src = SrcPowerSum;
       end
-      263: begin
+      284: begin
         instr.alu = AluShift;
         instr.src = SrcRegC;
         instr.dst = DstTmp;
         instr.ram = 1'b1;
       end
-      264: begin
+      285: begin
         instr.alu = AluLoad;
         instr.src = SrcMantR16;
       end
-      265: begin
+      286: begin
         instr.alu = AluSub;
         instr.src = SrcPairSum;
       end
-      266: begin
+      287: begin
         instr.alu = AluShift;
         instr.src = SrcRegC;
         instr.dst = DstLaneSum;
         instr.ram = 1'b1;
         instr.ram_next = 1'b1;
       end
-      267: begin
+      288: begin
         instr.alu = AluLoad;
         instr.src = SrcMantP16;
       end
-      268: begin
+      289: begin
         instr.alu = AluSub;
         instr.src = SrcPowerSum;
       end
-      269: begin
+      290: begin
         instr.alu = AluShift;
         instr.src = SrcRegC;
       end
-      270: begin
+      291: begin
         instr.mul = 1'b1;
         instr.mul_b = 1'b1;
       end
-      271: begin
+      292: begin
         instr.mul = 1'b1;
         instr.mul_src = MulLaneSum;
       end
-      272: begin
+      293: begin
         instr.alu = AluLoad;
         instr.src = SrcProduct;
         instr.neg = NegAlways;
         instr.mul = 1'b1;
         instr.mul_src = MulLaneSum;
       end
-      273: begin
+      294: begin
         instr.alu = AluAdd;
         instr.src = SrcProduct;
         instr.mul = 1'b1;
         instr.mul_src = MulTmp;
         instr.mul_b = 1'b1;
       end
-      274: begin
+      295: begin
         instr.alu = AluAdd;
         instr.src = SrcProduct;
       end
-      275: begin
+      296: begin
         instr.alu = AluSub;
         instr.src = SrcProduct;
       end
-      276: begin
+      297: begin
         instr.alu = AluShiftWide;
         instr.src = SrcRegD;
       end
-      277: begin
+      298: begin
         instr.alu = AluAdd;
         instr.src = SrcRegE;
       end
-      278: begin
+      299: begin
         instr.alu = AluSatWide;
         instr.dst = DstRegE;
         instr.next = NextReturn;

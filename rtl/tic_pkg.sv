@@ -148,7 +148,7 @@ package tic_pkg;
   localparam int unsigned ClassShiftWidth = 5;
   localparam int unsigned StepWidth = 18;  // step after leakage
   localparam int unsigned VectorSumWidth = OffsetWidth + LaneIdxWidth + 1;  // T
-  localparam int unsigned ZeroSumPasses = 3;
+  localparam int unsigned ZeroSumPasses = 2;  // spread passes before the settle pass
   localparam int unsigned DitherWidth = 16;
   localparam logic [DitherWidth-1:0] DitherSeed = 16'hACE1;
   localparam int unsigned GearWidth = 5;
@@ -231,7 +231,8 @@ package tic_pkg;
     SrcRangeLow,
     SrcRangeHigh,
     SrcTotal,
-    SrcFillMean,
+    SrcFillTotal,
+    SrcFreeCount,  // lanes that can move toward a zero sum of the current total
     SrcLargest,
     SrcConvThreshold,
     SrcDivThreshold,
@@ -244,13 +245,14 @@ package tic_pkg;
   typedef enum logic [1:0] {
     NegNone,
     NegAlways,
-    NegIfNegative
+    NegIfNegative,
+    NegFill         // when the fill total is negative
   } loop_neg_e;
 
   typedef enum logic [1:0] {
     CinNone,
     CinDither,   // carry of the dither add
-    CinFill      // acc - m - below as acc + ~m + !below
+    CinFill      // acc - q - below, or acc + q + below when negated
   } loop_cin_e;
 
   typedef enum logic [2:0] {
@@ -299,11 +301,11 @@ package tic_pkg;
     ActNone,
     ActSetLoop,     // loop_sel from imm
     ActDecide,      // reasons and learn from the test flags
-    ActFillStart,   // T to the fill total, T and CLAMPED cleared
+    ActFillStart,   // T to the fill total, T, CLAMPED and the lane counts cleared, lanes rotated
     ActLaneZero,
     ActClassP,      // class of the window products
     ActClassM,      // class of the lane sums
-    ActMarkClamped  // CLAMPED set when the flag is clear
+    ActFillEnd      // lanes no longer rotated
   } loop_act_e;
 
   typedef enum logic [3:0] {
@@ -314,7 +316,7 @@ package tic_pkg;
     NextBranch,  // to target when cond holds
     NextCall,
     NextReturn,
-    NextPass,    // to target for each zero-sum pass but the last
+    NextPass,    // to target for each spread pass but the last
     NextLoop,    // to target for the gain and skew loop
     NextCommit
   } loop_next_e;

@@ -113,8 +113,7 @@ bind tic_top tic_loop_checker u_loop_checker (
     .learn(u_loop.learn),
     .clamped(u_loop.clamped),
     .loop_sel(u_loop.loop_sel),
-    .fill_done(u_loop.running && u_loop.instr.next == tic_pkg::NextPass &&
-               u_loop.u_program.pass == 2'(tic_pkg::ZeroSumPasses - 1)),
+    .fill_done(u_loop.go && u_loop.instr.act == tic_pkg::ActFillEnd),
     .running(u_loop.running),
     .update_cycle(u_loop.update_cycle)
 );
@@ -130,11 +129,12 @@ bind tic_loop tic_loop_step_checker u_loop_step_checker (
     .write_lane(seq.wr_lane),
     .learning(learn[loop_sel]),
     .clamped(clamped[loop_sel]),
-    .fill_done(running && instr.next == tic_pkg::NextPass &&
-               u_program.pass == 2'(tic_pkg::ZeroSumPasses - 1)),
+    .fill_done(go && instr.act == tic_pkg::ActFillEnd),
     .write_value(seq.wr_data),
     .total(total),
     .floor_read(go && instr.src == tic_pkg::SrcFloor),
+    .read(seq.rd_req),
+    .read_grant(seq.rd_grant),
     .update_cycle(update_cycle)
 );
 
@@ -174,6 +174,7 @@ bind tic_top tic_cover_checker u_cover_checker (
     .update_done(update_done_event),
     .conc_hit(u_loop.conc_hit),
     .fill_pass(u_loop.u_program.pass),
+    .settle_carry(u_loop.go && u_loop.instr.src == tic_pkg::SrcFillTotal && u_loop.fill_total != '0),
     .health(loop_health),
     .converged_event(converged_event),
     .diverged_event(diverged_event),

@@ -21,6 +21,7 @@ module tic_cover_checker
     input logic update_done,
     input logic conc_hit,
     input logic [1:0] fill_pass,
+    input logic settle_carry,
     input health_t [NumLoops-1:0] health,
     input logic [NumLoops-1:0] converged_event,
     input logic [NumLoops-1:0] diverged_event,
@@ -110,8 +111,8 @@ module tic_cover_checker
   zero_sum_second_pass :
   cover property (fill_pass == 2'd1);
 
-  zero_sum_third_pass :
-  cover property (fill_pass == 2'd2);
+  zero_sum_settle_carried :
+  cover property (settle_carry);
 
   // Monitors
   converged_rose :

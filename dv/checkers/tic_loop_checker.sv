@@ -228,8 +228,8 @@ module tic_loop_checker
                    lane_total(widen(shadow_skew), SkewWidth) == 0)
   else $error("learned skews do not sum to zero");
 
-  // The last fill pass leaves the shadow vector of a learning loop summing to
-  // zero unless CLAMPED is set
+  // The settle pass leaves the shadow vector of a learning loop summing to
+  // zero
   function automatic int shadow_sum(input loop_e kind);
     case (kind)
       LoopOffset: return lane_total(shadow_offset, OffsetWidth);

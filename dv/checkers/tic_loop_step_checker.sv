@@ -1,5 +1,6 @@
 // Loop steps and zero-sum fill: vector sum, lanes of a pass, coefficient
-// ranges and the fill result, and the cycle of the POWER_FLOOR read
+// ranges and the fill result, the cycle of the POWER_FLOOR read and the
+// spacing of bank reads
 
 module tic_loop_step_checker
   import tic_pkg::*;
@@ -18,6 +19,8 @@ module tic_loop_step_checker
     input logic [CoefWidth-1:0] write_value,
     input logic [VectorSumWidth-1:0] total,
     input logic floor_read,
+    input logic read,
+    input logic read_grant,
     input logic [LoopCycleWidth-1:0] update_cycle
 );
 
@@ -31,6 +34,10 @@ module tic_loop_step_checker
   floor_read_in_slot :
   assert property (floor_read |-> update_cycle == LoopCycleWidth'(SlotTests))
   else $error("loop engine read POWER_FLOOR outside the first cycle of the tests slot");
+
+  bank_reads_spaced :
+  assert property (read && read_grant |=> !read)
+  else $error("loop engine asked for the bank's read port in the cycle after a read");
 
   localparam int signed OffsetLow = -(2 ** (OffsetWidth - 1));
   localparam int signed OffsetHigh = 2 ** (OffsetWidth - 1) - 1;

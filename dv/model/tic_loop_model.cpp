@@ -314,16 +314,42 @@ Gear restored_gear(const LoopConfig::Step& step) {
 LaneValues zero_sum(const std::array<int64_t, kLanes>& values, int32_t lo, int32_t hi,
                     uint32_t start) {
   std::array<int64_t, kLanes> vector = values;
+  const auto lane_at = [start](int k) { return static_cast<int>((start + k) % kLanes); };
+
+  // Spread passes
   for (int pass = 0; pass < kZeroSumPasses; ++pass) {
     int64_t total = 0;
     for (const int64_t value : vector) total += value;
-    const int64_t mean = shift_right(total, 4);
-    const int64_t rest = total - 16 * mean;
+    const bool down = total >= 0;
+    std::array<bool, kLanes> free{};
+    int64_t free_lanes = 0;
     for (int lane = 0; lane < kLanes; ++lane) {
-      const int64_t order = (lane - static_cast<int64_t>(start % kLanes) + kLanes) % kLanes;
-      vector[lane] = std::clamp<int64_t>(vector[lane] - mean - (order < rest ? 1 : 0), lo, hi);
+      free[lane] = down ? vector[lane] > lo : vector[lane] < hi;
+      if (free[lane]) ++free_lanes;
+    }
+    const int64_t magnitude = down ? total : -total;
+    const int64_t share = total == 0 ? 0 : magnitude / free_lanes;
+    const int64_t rest = total == 0 ? 0 : magnitude - free_lanes * share;
+    int64_t rank = 0;
+    for (int k = 0; k < kLanes; ++k) {
+      const int lane = lane_at(k);
+      const int64_t extra = free[lane] && rank < rest ? 1 : 0;
+      if (free[lane]) ++rank;
+      const int64_t moved = down ? vector[lane] - share - extra : vector[lane] + share + extra;
+      vector[lane] = std::clamp<int64_t>(moved, lo, hi);
     }
   }
+
+  // Settle pass
+  int64_t remainder = 0;
+  for (const int64_t value : vector) remainder += value;
+  for (int k = 0; k < kLanes; ++k) {
+    const int lane = lane_at(k);
+    const int64_t settled = std::clamp<int64_t>(vector[lane] - remainder, lo, hi);
+    remainder += settled - vector[lane];
+    vector[lane] = settled;
+  }
+
   LaneValues out{};
   for (int lane = 0; lane < kLanes; ++lane) out[lane] = static_cast<int32_t>(vector[lane]);
   return out;

@@ -181,10 +181,12 @@ uint32_t loop_shift(const LoopConfig::Step& step, const Gear& gear);
 void advance_gear(Gear& gear, const LoopConfig::Step& step);
 Gear restored_gear(const LoopConfig::Step& step);
 
-// The zero-sum rule on a vector of new values: three passes, each clamped to
-// lo..hi, with the remainder going to the lanes from `start` on. A pass that
-// finds a sum of zero changes nothing.
-constexpr int kZeroSumPasses = 3;
+// The zero-sum rule on a vector of new values within lo..hi. Each spread
+// pass shares the sum among the lanes not at the limit it pushes toward,
+// the remainder going to the first of them from lane `start` on. The settle
+// pass then carries what clamps left from lane to lane in the same order,
+// so the result always sums to zero.
+constexpr int kZeroSumPasses = 2;
 LaneValues zero_sum(const std::array<int64_t, kLanes>& values, int32_t lo, int32_t hi,
                     uint32_t start);
 

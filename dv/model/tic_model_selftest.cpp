@@ -1307,8 +1307,15 @@ void test_dither_lfsr() {
   check_equal(period, (1 << 16) - 1, "dither LFSR period");
 }
 
+long long vector_total(const tic::LaneValues& values) {
+  long long total = 0;
+  for (const int32_t value : values) total += value;
+  return total;
+}
+
 void test_zero_sum() {
-  // T = 120: m = 7 and a remainder of 8 taken from lanes 0 to 7
+  // T = 120 with all sixteen lanes free: q = 7 = T >>> 4 and rest = 8 =
+  // T mod 16, taken from lanes 0 to 7
   std::array<int64_t, kLanes> v{};
   for (int lane = 0; lane < kLanes; ++lane) v[lane] = lane;
   tic::LaneValues out = tic::zero_sum(v, -4096, 4095, 0);
@@ -1316,17 +1323,16 @@ void test_zero_sum() {
   check_equal(out[7], -1, "lane 7 takes the remainder");
   check_equal(out[8], 1, "lane 8 does not");
   check_equal(out[15], 8, "lane 15");
-  long long total = 0;
-  for (const int32_t value : out) total += value;
-  check_equal(total, 0, "vector sums to zero");
+  check_equal(vector_total(out), 0, "vector sums to zero");
 
-  // T = -17: m = -2 and a remainder of 15
+  // T = -17 < 0: every lane is below 2047, so q = 1 and rest = 1, and lane 0
+  // takes 2
   v.fill(0);
   v[0] = -17;
   out = tic::zero_sum(v, -2048, 2047, 0);
-  check_equal(out[0], -16, "negative total, lane 0");
-  check_equal(out[14], 1, "negative total, lane 14");
-  check_equal(out[15], 2, "negative total, lane 15");
+  check_equal(out[0], -15, "negative total, lane 0");
+  check_equal(out[1], 1, "negative total, lane 1");
+  check_equal(out[15], 1, "negative total, lane 15");
 
   // The remainder starts at lane 5 in update 5 (or 21, 37, ...): lanes 5
   // to 12 take it, and lane 4 is the last in the order
@@ -1338,31 +1344,73 @@ void test_zero_sum() {
   check_equal(out[13], 6, "rotated remainder, lane 13 left out");
   check_equal(out[0], -7, "rotated remainder, lane 0 left out");
 
-  // A lane pushed past its range keeps only part of its share. The three
-  // passes leave 3584, 224 and then 14 in the sum.
+  // Lane 0 at -4096 cannot move down. T = 57329 goes to the other fifteen
+  // lanes: q = 3821, rest = 14, so lanes 1 to 14 take 3822 and lane 15 3821.
   v.fill(4095);
   v[0] = -4096;
   out = tic::zero_sum(v, -4096, 4095, 0);
-  check_equal(out[0], -4096, "lane clamped after every pass");
-  check_equal(out[1], 274, "other lanes after three passes");
-  total = 0;
-  for (const int32_t value : out) total += value;
-  check_equal(total, 14, "sum after three passes with one clamped lane");
+  check_equal(out[0], -4096, "lane at the low limit left alone");
+  check_equal(out[1], 273, "free lane with the remainder");
+  check_equal(out[15], 274, "free lane without the remainder");
+  check_equal(vector_total(out), 0, "sum with one lane at the limit");
 
-  // Three gain lanes held at 2047 against thirteen stepped down: -3148 in
-  // the clamped vector, then -591, -111 and -21 after the passes
+  // Gains of lanes 0 to 6 at -2048 and 7 to 15 at 2047: T = 4087 over the
+  // nine lanes above -2048, q = 454 and rest = 1. In update 0 lane 7 is the
+  // first free lane in the order, in update 10 lane 10 is.
+  for (int lane = 0; lane < kLanes; ++lane) v[lane] = lane < 7 ? -2048 : 2047;
+  out = tic::zero_sum(v, -2048, 2047, 0);
+  check_equal(out[0], -2048, "gain lane 0 stays at the limit");
+  check_equal(out[6], -2048, "gain lane 6 stays at the limit");
+  check_equal(out[7], 1592, "gain lane 7 takes the remainder");
+  check_equal(out[8], 1593, "gain lane 8");
+  check_equal(out[15], 1593, "gain lane 15");
+  check_equal(vector_total(out), 0, "gains at both limits sum to zero");
+  out = tic::zero_sum(v, -2048, 2047, 10);
+  check_equal(out[7], 1593, "rotated, gain lane 7");
+  check_equal(out[10], 1592, "rotated, gain lane 10 takes the remainder");
+  check_equal(vector_total(out), 0, "rotated gains sum to zero");
+
+  // T < 0 with lanes 0 to 6 at 2047 and 7 to 15 at -1800: T = -1871 over
+  // the nine lanes below 2047, q = 207, rest = 8. From lane 9 the order of
+  // the free lanes is 9 to 15, 7, 8, so lane 8 alone takes 207.
+  for (int lane = 0; lane < kLanes; ++lane) v[lane] = lane < 7 ? 2047 : -1800;
+  out = tic::zero_sum(v, -2048, 2047, 9);
+  check_equal(out[0], 2047, "negative total, lane at the high limit");
+  check_equal(out[7], -1592, "negative total, lane 7 takes the remainder");
+  check_equal(out[8], -1593, "negative total, lane 8 without it");
+  check_equal(out[9], -1592, "negative total, lane 9 first");
+  check_equal(vector_total(out), 0, "negative total sums to zero");
+
+  // Three gain lanes held at 2047 against thirteen stepped down: T = -3148
+  // over the thirteen lanes below 2047, q = 242 and rest = 2
   for (int lane = 0; lane < 13; ++lane) v[lane] = lane % 2 == 0 ? -715 : -714;
   for (int lane = 13; lane < kLanes; ++lane) v[lane] = 2047;
   out = tic::zero_sum(v, -2048, 2047, 0);
-  total = 0;
-  for (const int32_t value : out) total += value;
-  check_equal(total, -21, "sum after three passes with three clamped lanes");
-  check_equal(out[13], 2047, "clamped lane after three passes");
+  check_equal(out[0], -472, "lane 0 with the remainder");
+  check_equal(out[1], -471, "lane 1 with the remainder");
+  check_equal(out[2], -473, "lane 2 without it");
+  check_equal(out[13], 2047, "lane at the high limit");
+  check_equal(vector_total(out), 0, "sum with three lanes at the limit");
+
+  // Settle pass. T = 26263 with q = 1641 and rest = 7 clamps lanes 0 and 1,
+  // leaving 1641. The second pass shares it over lanes 1 to 15 (q = 109,
+  // rest = 6) and clamps lane 1 again, leaving 52, which the settle pass
+  // takes from lane 2 (295 - 52), the first lane that can give it.
+  v.fill(2047);
+  v[0] = -2047;
+  v[1] = -348;
+  out = tic::zero_sum(v, -2048, 2047, 0);
+  check_equal(out[0], -2048, "settle, lane 0 at the limit");
+  check_equal(out[1], -2048, "settle, lane 1 at the limit");
+  check_equal(out[2], 243, "settle, lane 2 takes the carry");
+  check_equal(out[3], 295, "settle, lane 3");
+  check_equal(out[7], 297, "settle, lane 7");
+  check_equal(vector_total(out), 0, "settle pass leaves a zero sum");
 }
 
 void test_loop_step() {
   // Clamp: lane 0 at 4000 stepped up by the full 1024 and lane 1 down, both
-  // clamped. T = -1, so lane 15 gets the 1 of the remainder.
+  // clamped. T = -1 and lane 0 cannot move up, so lane 1 takes the 1.
   tic::LoopConfig::Step step;
   tic::LaneErrors errors{};
   errors[0] = (1 << 19) - 1;
@@ -1373,9 +1421,9 @@ void test_loop_step() {
   uint16_t lfsr = tic::kDitherSeed;
   tic::LoopResult result = tic::loop_step(errors, active, -4096, 4095, 1, step, step.step_max, 0, lfsr);
   check_equal(result.next[0], 4095, "stepped lane clamped high");
-  check_equal(result.next[1], -4096, "stepped lane clamped low");
+  check_equal(result.next[1], -4095, "stepped lane takes the remainder");
   check_equal(result.next[2], 0, "unstepped lane");
-  check_equal(result.next[15], 1, "lane 15 takes the remainder");
+  check_equal(result.next[15], 0, "lane 15 left alone");
   check_equal(result.largest_step, 1024, "largest step at STEP_MAX");
   check(result.clamped, "clamped vector");
   check_equal(lfsr, 0xAFDA, "LFSR after sixteen lanes");
