@@ -251,29 +251,47 @@ def asr(value: int, shift: int) -> int:
     return value >> shift if shift >= 0 else value << -shift
 
 
-def zero_sum(values: list[int], start: int) -> list[int]:
-    """Subtract the floor mean, then one more from `rest` lanes from lane `start` on."""
-    total = sum(values)
-    mean = total >> 4
-    rest = total - 16 * mean
-    return [v - mean - (1 if (lane - start) % LANES < rest else 0) for lane, v in enumerate(values)]
+ZERO_SUM_PASSES = 2
 
 
-ZERO_SUM_PASSES = 3
+def zero_sum(values: list[int], limits, start: int) -> list[int]:
+    """Two spread passes over the lanes free to move, then the settle pass.
+
+    Lanes are visited from lane `start` on. A spread pass shares |T| over the
+    lanes not at the limit it pushes toward, one more to the first `rest`
+    of them. The settle pass carries what clamps left from lane to lane.
+    """
+    lo, hi = limits
+    vector = list(values)
+    order = [(start + k) % LANES for k in range(LANES)]
+    for _ in range(ZERO_SUM_PASSES):
+        total = sum(vector)
+        sign = 1 if total >= 0 else -1
+        free = [v > lo if total >= 0 else v < hi for v in vector]
+        share, rest = divmod(abs(total), sum(free)) if total else (0, 0)
+        rank = 0
+        for lane in order:
+            extra = 1 if free[lane] and rank < rest else 0
+            rank += free[lane]
+            vector[lane] = min(max(vector[lane] - sign * (share + extra), lo), hi)
+    remainder = sum(vector)
+    for lane in order:
+        settled = min(max(vector[lane] - remainder, lo), hi)
+        remainder += settled - vector[lane]
+        vector[lane] = settled
+    return vector
 
 
 def commit_vector(active: list[int], steps: list[int], limits, exact: bool,
                   start: int) -> list[int]:
-    """Add, clamp, then up to three passes that make the vector sum zero and clamp again."""
+    """Add and clamp, then the zero-sum fill."""
     lo, hi = limits
     if not exact:
         # Zero-sum step by mean subtraction alone: the remainder accumulates
         mean = sum(steps) >> 4
         return [min(max(a + s - mean, lo), hi) for a, s in zip(active, steps)]
     vector = [min(max(a + s, lo), hi) for a, s in zip(active, steps)]
-    for _ in range(ZERO_SUM_PASSES):
-        vector = [min(max(v, lo), hi) for v in zero_sum(vector, start)]
-    return vector
+    return zero_sum(vector, limits, start)
 
 
 @dataclass
