@@ -645,38 +645,65 @@ offset loop at SHIFT 6, and a loop with little noise on its statistics stalls
 on a lane pattern inside that band. The offset loop is the one at risk,
 because for tones its lane means carry almost no noise.
 
-The vector is then made to sum to zero by up to three passes of one rule:
+The vector is then made to sum to zero by two spread passes and one settle
+pass. The lanes are visited in a rotated order, l = (r + k) mod 16 for
+k = 0..15:
 
 .. code-block:: text
 
    r = UPDATE_COUNT mod 16                           before this update
-   repeat 3 times:
+   repeat 2 times:                                   spread pass
      T    = v[0] + ... + v[15]
-     m    = T >>> 4
-     rest = T - 16 * m                               0..15
-     v[l] = sat(v[l] - m - (((l - r) mod 16) < rest ? 1 : 0), lo, hi)
+     free = lanes with v[l] > lo if T >= 0, with v[l] < hi if T < 0
+     n    = number of free lanes
+     q    = floor(|T| / n), rest = |T| - n q         0 <= rest < n
+     j    = 0
+     for k = 0..15, l = (r + k) mod 16:
+       e    = q + (l free and j < rest ? 1 : 0);  if l free: j = j + 1
+       v[l] = sat(v[l] - sign(T) e, lo, hi)          sign(0) = +1
+   R = v[0] + ... + v[15]                            settle pass
+   for k = 0..15, l = (r + k) mod 16:
+     new = sat(v[l] - R, lo, hi);  R = R + new - v[l];  v[l] = new
    c'[l] = v[l]
 
 The same rule serves all three loops. Subtracting the floor mean alone would
 leave a remainder of 0 to 15 LSB per update in the vector sum. Applied to the
 offset steps, the remainder piles up in the common offset, at up to 15/16 LSB
 per lane and update, and the common offset reaches its clamp within seconds
-(see *Corner cases*). The remainder goes to ``rest`` lanes starting at lane
-r, which moves on by one every update. With a fixed start the same low lanes
-would take it in nearly every update and keep a standing pattern on lanes 0
-and 15.
+(see *Corner cases*). The remainder goes to the first ``rest`` free lanes
+from lane r, which moves on by one every update. With a fixed start the same
+low lanes would take it in nearly every update and keep a standing pattern on
+lanes 0 and 15. When all sixteen lanes are free and T >= 0, a spread pass is
+exactly ``m = T >>> 4`` subtracted from every lane with ``rest = T mod 16``
+lanes from r taking one more.
 
-A lane that the subtraction pushes past lo or hi keeps only part of its
-share, so a pass leaves the sum non-zero whenever a lane clamps, and the next
-pass spreads that remainder over all sixteen lanes again. A pass that finds
-T = 0 changes nothing, which is why the engine stops early. As an example,
-take three gain lanes at 2047 that step up by 1050 and thirteen lanes at -472
-that step down by 242 or 243. The clamped vector sums to -3148, and the
-three passes leave -591, -111 and -21, so the lane mean ends at -1.3 LSB
-where one pass alone would leave -37 LSB. The sum is exactly zero after every
-update unless lanes still sit at their limits after the third pass. A set
+A lane outside the free set already sits at the limit it would be pushed
+past, so the saturation leaves it unchanged and it needs no test of its own.
+Whenever T != 0 at most 8 lanes can sit at the limit in T's direction. For
+T > 0 with c lanes at lo the others must hold more than ``c |lo|``, and
+``c |lo| < (16 - c) hi`` allows c <= 7. For T < 0 with c lanes at hi,
+``c hi < (16 - c) |lo|`` allows c <= 8 for offsets and gains and c <= 7 for
+skews. So n >= 8 and q < 2^13.
+
+The spread passes only decide how the correction is shared. With no lane at a
+limit the first pass already leaves T = 0, and the later passes change
+nothing. A free lane can still clamp on its share, and the settle pass
+carries what such clamps left. It always ends with R = 0, because a vector
+within ``lo..hi`` that sums to zero exists (lo < 0 < hi). Whenever R is
+still non-zero after a lane, every lane visited so far sits at the limit in
+R's direction, and by induction a non-zero R after lane 15 would put all
+sixteen lanes at one limit, which cannot hold the sum. The committed vector
+of a learning loop therefore sums to exactly zero, clamped or not, and a set
 that the host loaded with a non-zero lane mean loses that mean in the first
 update in which the loop learns.
+
+As an example, take gains with lanes 0 to 6 at -2048 and lanes 7 to 15 at
+2047 and steps of zero (GAIN_STEP_MAX = 0), in update 0. T = 4087, and the
+nine lanes above -2048 are free, so q = 454 and rest = 1. Lane 7 ends at
+1592, lanes 8 to 15 at 1593, lanes 0 to 6 stay at -2048, and the sum is zero
+after the first pass. Subtracting the mean from all sixteen lanes instead
+would take nothing from the seven clamped lanes, and three such passes would
+still leave +343, a lane mean of 21 LSB.
 
 The largest step of the update is ``max |st[l]|`` over the sixteen lanes,
 after leakage and before the zero-sum correction. It feeds the monitors and

@@ -390,15 +390,13 @@ snapshot lock with the loop commit.
        reviewer's model pull-in from range-edge mismatch passes 16 LSB in
        about a quarter of the runs.
      - high
-     - The rule now runs up to three passes, each on the sum the pass
-       before left, which brings the case to -21 (-1.3 LSB). A pass that
-       finds a zero sum ends the rule, so the extra passes cost cycles only
-       after a clamp. The bound checker's lane-mean assertion still covers
-       only updates without a clamped lane, because lanes can stay at their
-       limits after the third pass.
+     - Two spread passes share the sum only over the lanes that can move
+       toward zero, and a settle pass carries what clamps leave from lane to
+       lane, so the committed vector sums to exactly zero (the case ends at
+       0). See *Pecos-TIADC calibration algorithm*, Steps and commit.
      - Model self-test with this case; ``loop_*`` and ``monitor_diverge``
        (clamped updates bit-exact against the model); cover points
-       ``zero_sum_second_pass`` and ``zero_sum_third_pass``
+       ``zero_sum_second_pass`` and ``zero_sum_settle_carried``
    * - L3
      - The remainder of the zero-sum step always goes to the lowest lanes, so
        lane 0 is pushed down and lane 15 up in nearly every update. The
