@@ -602,6 +602,52 @@ void test_extremes(Bench& bench) {
   bench.step(8);
 }
 
+// Vectors held at both limits of their range. In the first update lanes 0
+// to 6 sit at lo and 7 to 15 at hi, and every loop steps by zero.
+void test_clamp_mean(Bench& bench) {
+  enter_track(bench);
+  LoopConfig config = reset_config();
+  config.spread_shift = 0;
+  const uint64_t updates = bench.options.number("updates", 60);
+  uint64_t checked = 0;
+  for (uint64_t k = 0; k < updates; ++k) {
+    bench.set_next_log_windows(random_log_windows(bench));
+    for (auto& step : config.step) step.step_max = k == 0 || bench.chance(0.5) ? 0 : bench.uniform(1, 1024);
+    Plan plan = make_plan(bench, "tone", config);
+    plan.config_changes = false;
+    plan.new_active = true;
+    const int low_lanes = k == 0 ? 7 : static_cast<int>(bench.uniform(1, 15));
+    std::array<int, kLanes> order{};
+    for (int lane = 0; lane < kLanes; ++lane) order[lane] = lane;
+    if (k != 0) {
+      for (int lane = kLanes - 1; lane > 0; --lane) {
+        std::swap(order[lane], order[bench.uniform(0, lane)]);
+      }
+    }
+    for (int kind = 0; kind < kCoefKinds; ++kind) {
+      const auto coef = static_cast<tic::CoefKind>(kind);
+      const tic::Range range = tic::loop_range(coef);
+      auto& field = tic::coef_field(plan.active, coef);
+      for (int rank = 0; rank < kLanes; ++rank) {
+        int32_t value = rank < low_lanes ? range.lo : range.hi;
+        if (k != 0 && bench.chance(0.2)) value = static_cast<int32_t>(bench.uniform_signed(range.lo, range.hi));
+        field[order[rank]] = value;
+      }
+    }
+    const Outcome outcome = bench.run_update(plan);
+    if (!outcome.committed) continue;
+    for (int loop = 0; loop < kLoops; ++loop) {
+      if (outcome.result.reason[loop] != 0) continue;
+      int64_t total = 0;
+      for (const int32_t value : tic::coef_field(bench.active(), static_cast<tic::CoefKind>(loop))) total += value;
+      if (total != 0) fail("loop " + std::to_string(loop) + " committed a vector summing to " + std::to_string(total));
+      ++checked;
+    }
+  }
+  bench.step(8);
+  require(checked >= updates, "learned vectors checked");
+}
+
 void test_freeze_reasons(Bench& bench) {
   static const char* const kinds[] = {"low", "clip", "offset_tone", "concentration", "spread",
                                       "nyquist", "dc", "tone"};
@@ -813,6 +859,7 @@ const std::vector<TestEntry>& test_table() {
       {"loop_unit_random", test_random},
       {"loop_unit_saturate", test_saturate},
       {"loop_unit_extremes", test_extremes},
+      {"loop_unit_clamp_mean", test_clamp_mean},
       {"loop_unit_freeze_reasons", test_freeze_reasons},
       {"loop_unit_snapshot_wait", test_snapshot_wait},
       {"loop_unit_soft_reset", test_soft_reset},
