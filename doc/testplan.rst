@@ -555,6 +555,11 @@ committed 16 cycles after it was due.
        its width, full-scale tones at W = 16, clip counts over the limit,
        huge spreads, J = 1024 with concentration, and the freezing cases,
        with large STEP_MAX and random shifts
+   * - ``loop_unit_clamp_mean``
+     - 60 tone updates whose active vectors hold some lanes at lo and the
+       rest at hi (the first with lanes 0 to 6 at lo and every STEP_MAX 0),
+       some lanes also anywhere in the range. Every vector that a loop
+       learns must commit with a sum of exactly zero
    * - ``loop_unit_freeze_reasons``
      - Each freezing test in turn with random LOOP_ENABLE, then TRACK left
        (REASON 2), sometimes before n_last + 48 so that the accumulation is
