@@ -149,8 +149,7 @@ module tic_loop_checker
   else $error("mode in force not held during the update");
 
   // Committed vectors. A frozen loop keeps its active values, and a loop
-  // that learned has its lane mean within 16 LSB of zero unless a lane
-  // ended at its range limit.
+  // that learned has its lane mean within 16 LSB of zero, clamped lanes or not.
   frozen_offsets_kept :
   assert property (commit_take && !learn[LoopOffset] ##1 !soft_reset [* WindowCycles] |=>
                    active_offset == $past(active_offset, SettleCycles))
@@ -167,19 +166,19 @@ module tic_loop_checker
   else $error("commit changed the skews of a frozen loop");
 
   learned_offsets_centred :
-  assert property (commit_take && learn[LoopOffset] && !clamped[LoopOffset] ##1
+  assert property (commit_take && learn[LoopOffset] ##1
                    !soft_reset [* WindowCycles] |=>
                    mean_near_zero(lane_total(active_offset, OffsetWidth)))
   else $error("committed offsets have a lane mean beyond 16 LSB");
 
   learned_gains_centred :
-  assert property (commit_take && learn[LoopGain] && !clamped[LoopGain] ##1
+  assert property (commit_take && learn[LoopGain] ##1
                    !soft_reset [* WindowCycles] |=>
                    mean_near_zero(lane_total(widen(active_gain), GainWidth)))
   else $error("committed gains have a lane mean beyond 16 LSB");
 
   learned_skews_centred :
-  assert property (commit_take && learn[LoopSkew] && !clamped[LoopSkew] ##1
+  assert property (commit_take && learn[LoopSkew] ##1
                    !soft_reset [* WindowCycles] |=>
                    mean_near_zero(lane_total(widen(active_skew), SkewWidth)))
   else $error("committed skews have a lane mean beyond 16 LSB");
@@ -212,24 +211,24 @@ module tic_loop_checker
                    loop_wr_data == active_word(loop_wr_kind, loop_wr_lane))
   else $error("frozen loop wrote a value other than the lane's active one");
 
-  // A loop that learned without a clamped lane commits a vector summing to zero
+  // A loop that learned commits a vector summing to zero
   formal_offsets_sum_zero :
-  assert property (commit_take && learn[LoopOffset] && !clamped[LoopOffset] |->
+  assert property (commit_take && learn[LoopOffset] |->
                    lane_total(shadow_offset, OffsetWidth) == 0)
   else $error("learned offsets do not sum to zero");
 
   formal_gains_sum_zero :
-  assert property (commit_take && learn[LoopGain] && !clamped[LoopGain] |->
+  assert property (commit_take && learn[LoopGain] |->
                    lane_total(widen(shadow_gain), GainWidth) == 0)
   else $error("learned gains do not sum to zero");
 
   formal_skews_sum_zero :
-  assert property (commit_take && learn[LoopSkew] && !clamped[LoopSkew] |->
+  assert property (commit_take && learn[LoopSkew] |->
                    lane_total(widen(shadow_skew), SkewWidth) == 0)
   else $error("learned skews do not sum to zero");
 
   // The last fill pass leaves the shadow vector of a learning loop summing to
-  // zero unless CLAMPED is set
+  // zero
   function automatic int shadow_sum(input loop_e kind);
     case (kind)
       LoopOffset: return lane_total(shadow_offset, OffsetWidth);
@@ -239,7 +238,7 @@ module tic_loop_checker
   endfunction
 
   formal_fill_shadow_sums_zero :
-  assert property (fill_done && learn[loop_sel] && !clamped[loop_sel] |-> shadow_sum(loop_sel) == 0)
+  assert property (fill_done && learn[loop_sel] |-> shadow_sum(loop_sel) == 0)
   else $error("zero-sum fill left a shadow vector that does not sum to zero");
 
   formal_frozen_write_seen :
@@ -247,5 +246,8 @@ module tic_loop_checker
 
   formal_zero_sum_seen :
   cover property (commit_take && learn[LoopGain] && !clamped[LoopGain]);
+
+  clamped_zero_sum_seen :
+  cover property (commit_take && |(learn & clamped));
 
 endmodule

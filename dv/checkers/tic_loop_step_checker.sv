@@ -89,9 +89,12 @@ module tic_loop_step_checker
 
   // The last fill pass wrote every lane, so its values are the vector
   formal_fill_sums_zero :
-  assert property (fill_done && learning && !clamped && counting |->
+  assert property (fill_done && learning && counting |->
                    lanes_written == '1 && pass_total(pass_values) == 0)
   else $error("zero-sum fill returned a vector that does not sum to zero");
+
+  clamped_fill_seen :
+  cover property (fill_done && learning && clamped && counting);
 
   // A frozen skew loop copies its active values, which the host may have
   // loaded anywhere in the field

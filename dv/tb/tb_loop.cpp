@@ -206,17 +206,23 @@ std::array<uint32_t, tic::kLoops> LoopRun::check_update(const std::string& what)
     if (learned) {
       ++view.learned_updates;
 
-      // Zero-sum rule, unless a lane sits at its clamp
-      if (!clamped && lane_sum(active, kind) != 0) {
+      // Zero-sum rule
+      if (lane_sum(active, kind) != 0) {
         fail(at(env) + what + ": " + kLoopNames[loop] + " lane sum " +
              std::to_string(lane_sum(active, kind)) + " after a learned update");
       }
+
       // Each lane moves by its step and the zero-sum correction, which also
-      // takes out the lane mean of the set before
-      const int64_t mean_before = (std::llabs(lane_sum(before, kind)) + 15) / 16;
+      // takes out the lane mean of the set before. A clamped lane keeps only
+      // part of its share, so the others may take up to the whole sum of the
+      // stepped vector.
+      const int64_t step = last_step;
+      const int64_t sum_before = std::llabs(lane_sum(before, kind));
+      const int64_t move_limit = clamped ? 17 * step + sum_before
+                                         : 2 * step + 1 + (sum_before + 15) / 16;
       for (int lane = 0; lane < tic::kLanes; ++lane) {
         const int64_t moved = coef_value(active, kind, lane) - coef_value(before, kind, lane);
-        if (std::llabs(moved) > 2 * static_cast<int64_t>(last_step) + 1 + mean_before) {
+        if (std::llabs(moved) > move_limit) {
           fail(at(env) + what + ": " + kLoopNames[loop] + " lane " + std::to_string(lane) +
                " moved by " + std::to_string(moved) + " with LAST_STEP " +
                std::to_string(last_step));
