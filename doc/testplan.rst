@@ -221,9 +221,11 @@ compared in every cycle, except REASON in the one cycle in which a commit
 starts to wait for the snapshot lock. REASON must then read 9 while the
 commit waits. After every update the test reads UPDATE_COUNT, GEAR, STATUS,
 IRQ_STATUS, the three HEALTH registers and both banks, and checks without
-the model that every learned vector sums to zero unless CLAMPED is set, that
-no lane moved by more than twice LAST_STEP plus one and the lane mean of the
-set before, that a frozen loop's
+the model that every learned vector sums to zero, that no lane moved by more
+than twice LAST_STEP plus one and the lane mean of the set before (with
+CLAMPED set, by more than 17 times LAST_STEP and the lane sum of the set
+before, because the other lanes take the share of a clamped one), that a
+frozen loop's
 values are unchanged, that UPDATES counts the learned updates and that GEAR
 follows the reset schedule. It also runs the two monitors of each loop from
 LAST_STEP and CLAMPED with the CONV_CFG and DIV_CFG in force when the update
@@ -269,6 +271,15 @@ their reset configuration in these tests.
        offset loop learns in every update, since the offset test takes the
        active offsets against their lane mean, and its learned vector sums to
        zero from the first update
+   * - ``loop_clamp_mean``
+     - Gains of lanes 0 to 6 loaded at -2048 and of lanes 7 to 15 at 2047
+       (lane sum 4087), offsets and skews within ±100, GAIN_STEP_MAX 0 and
+       SPREAD_SHIFT 0, and a -1 dBFS tone drawn between 0.06 and 0.38 fs at
+       least 0.004 fs from a multiple of fs/32. After each of two updates
+       the gain loop has learned with LAST_STEP 0, every value lies in its
+       range, and every loop that learned shows CLAMPED exactly when a lane
+       sits at lo or hi and has a committed vector summing to zero, so its
+       lane mean is within 16 LSB
    * - ``loop_mode_pending``
      - MODE_REQ to FREEZE, BYPASS or FOREGROUND written during the update or
        in the commit window (held to a+5): the mode in force stays TRACK
@@ -613,14 +624,13 @@ Bound checkers
      - Vector sum T exact when a zero-sum pass takes it, every lane written
        once per pass and all sixteen before a zero-sum pass, every written
        value in its coefficient range (a frozen skew loop in the 12-bit
-       field), the values of the last fill pass summing to zero unless
-       CLAMPED is set, POWER_FLOOR read only in cycle u0 + 256
+       field), the values of the last fill pass summing to zero,
+       POWER_FLOOR read only in cycle u0 + 256
    * - ``tic_loop_checker``
      - Commit cycle, program done before it, shadow writes of a loop only in
        its slot, frozen loops kept, lane means, loop writes only in TRACK,
        a frozen loop writes back its active values, the shadow vector of a
        learning loop summing to zero after its fill and at the commit
-       unless CLAMPED is set
 
 Formal proofs
 -------------
@@ -743,8 +753,7 @@ the whole target took 6 min 14 s with ``JOBS=2``.
      - 2
      - proved under the sets it assumes
    * - The loop engine writes the shadow bank only in TRACK, and a loop that
-       learned without a clamped lane commits a vector that sums to exactly
-       zero
+       learned commits a vector that sums to exactly zero
      - ``tic_loop``
      - simulation
      -
@@ -1001,6 +1010,14 @@ written in ``tic_cover_checker``, which is bound to ``tic_top``.
      - A gain loop committing a learned vector without a clamped lane, the
        trigger of ``formal_gains_sum_zero``
      - ``tic_loop_checker``
+   * - ``clamped_zero_sum_seen``
+     - A learning loop committing with CLAMPED set, where the sum and
+       lane-mean assertions hold as for any other learned vector
+     - ``tic_loop_checker``
+   * - ``clamped_fill_seen``
+     - The last fill pass of a learning loop with CLAMPED set, the clamped
+       trigger of ``formal_fill_sums_zero``
+     - ``tic_loop_step_checker``
    * - ``window_dropped_rx_gap``
      - A candidate window discarded because ``rx_window`` was low or its
        hold-off ran at one of its words
@@ -1073,7 +1090,3 @@ test yet.
      - Common offset does not move (zero-sum step)
    * - Low power, then traffic
      - Gear counts advance only on updates in which a loop learned
-   * - Lane-mean invariant with clamped lanes
-     - Gain and skew lane means within 16 LSB of zero at every commit, also
-       after a lane clamps (the bound checker covers updates without a
-       clamped lane)

@@ -1,5 +1,8 @@
 // Loop update tests
 #include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <random>
 #include <string>
 
 #include "tb_loop.h"
@@ -444,6 +447,116 @@ void test_loop_freeze(Bench& bench) {
   std::printf("loop_freeze %s: %llu updates with reasons %u/%u/%u\n", chosen->name,
               static_cast<unsigned long long>(count), chosen->reason[0], chosen->reason[1],
               chosen->reason[2]);
+}
+
+}  // namespace tb
+
+namespace tb {
+
+namespace {
+
+// Coefficient ranges of the calibration algorithm, lo and hi by loop
+constexpr int32_t kLoopLow[tic::kLoops] = {-4096, -2048, -1510};
+constexpr int32_t kLoopHigh[tic::kLoops] = {4095, 2047, 1510};
+
+// A lane mean within 16 LSB of zero
+constexpr int64_t kMeanLimit = 16 * tic::kLanes;
+
+// Frequencies closer than this to a multiple of fs/32 are drawn again
+constexpr double kFs32Margin = 0.004;
+
+double clamp_tone(Env& env) {
+  std::uniform_real_distribution<double> draw(0.06, 0.38);
+  for (;;) {
+    const double frequency = draw(env.rng);
+    const double nearest = std::round(frequency * 32.0) / 32.0;
+    if (std::fabs(frequency - nearest) > kFs32Margin) return frequency;
+  }
+}
+
+// The host's view of one learned update against the invariants: values in
+// range, CLAMPED as the committed vector shows it, and a learning loop's
+// vector summing to zero with its lane mean within 16 LSB
+void check_clamp_update(Bench& bench, const std::string& what) {
+  Host& host = bench.host;
+  std::array<uint32_t, tic::kLoops> health{};
+  for (int loop = 0; loop < tic::kLoops; ++loop) health[loop] = host.read(kHealthRegs[loop]);
+  const tic::CoefSet active = host.read_bank(true);
+
+  std::string faults;
+  if (!(health[tic::kGain] & TIC_HEALTH_LEARNED)) {
+    faults += " gain loop did not learn (HEALTH_GAIN " + hex(health[tic::kGain]) + ");";
+  }
+  if (field(health[tic::kGain], TIC_HEALTH_LAST_STEP_LSB, 16) != 0) {
+    faults += " gain LAST_STEP " +
+              std::to_string(field(health[tic::kGain], TIC_HEALTH_LAST_STEP_LSB, 16)) +
+              " with GAIN_STEP_MAX 0;";
+  }
+  for (int loop = 0; loop < tic::kLoops; ++loop) {
+    const tic::CoefKind kind = kLoopKinds[loop];
+    bool at_limit = false;
+    for (int lane = 0; lane < tic::kLanes; ++lane) {
+      const int32_t value = coef_value(active, kind, lane);
+      if (value < kLoopLow[loop] || value > kLoopHigh[loop]) {
+        faults += std::string(" ") + kLoopNames[loop] + " lane " + std::to_string(lane) + " at " +
+                  std::to_string(value) + ", outside its range;";
+      }
+      at_limit = at_limit || value == kLoopLow[loop] || value == kLoopHigh[loop];
+    }
+    if (!(health[loop] & TIC_HEALTH_LEARNED)) continue;
+
+    if (((health[loop] & TIC_HEALTH_CLAMPED) != 0) != at_limit) {
+      faults += std::string(" ") + kLoopNames[loop] + " CLAMPED reads " +
+                std::to_string((health[loop] & TIC_HEALTH_CLAMPED) != 0) + ";";
+    }
+    const int64_t total = lane_sum(active, kind);
+    if (total != 0) {
+      faults += std::string(" ") + kLoopNames[loop] + " lanes sum to " + std::to_string(total);
+      faults += std::llabs(total) > kMeanLimit ? ", lane mean beyond 16 LSB;" : ";";
+    }
+  }
+
+  char line[160];
+  std::snprintf(line, sizeof line, "%s: HEALTH %08x/%08x/%08x, lane sums %lld/%lld/%lld",
+                what.c_str(), health[0], health[1], health[2],
+                static_cast<long long>(lane_sum(active, tic::kOffset)),
+                static_cast<long long>(lane_sum(active, tic::kGain)),
+                static_cast<long long>(lane_sum(active, tic::kSkew)));
+  std::printf("%s\n", line);
+  if (!faults.empty()) fail(at(bench.env) + what + ":" + faults);
+}
+
+}  // namespace
+
+// Gains loaded at both range limits with a lane mean of about 255 LSB. With
+// GAIN_STEP_MAX at 0 every gain step is zero, so the zero-sum fill alone must
+// take the mean out although seven lanes cannot move down. SPREAD_SHIFT 0
+// keeps the spread test from freezing the gain loop on such a mismatch.
+void test_loop_clamp_mean(Bench& bench) {
+  Env& env = bench.env;
+  LoopRun run(bench);
+  run.source.frequency = clamp_tone(env);
+
+  tic::CoefSet loaded;
+  for (int lane = 0; lane < tic::kLanes; ++lane) {
+    set_coef(loaded, tic::kOffset, lane, static_cast<int32_t>(env.uniform_signed(-100, 100)));
+    set_coef(loaded, tic::kGain, lane, lane < 7 ? -2048 : 2047);
+    set_coef(loaded, tic::kSkew, lane, static_cast<int32_t>(env.uniform_signed(-100, 100)));
+  }
+  bench.host.write(TIC_REG_GAIN_STEP_MAX, 0);
+  bench.host.write(TIC_REG_FREEZE_CFG, TIC_RESET_FREEZE_CFG & ~(0x1Fu << TIC_FREEZE_SPREAD_SHIFT_LSB));
+  run.start(loaded);
+  std::printf("loop_clamp_mean: tone at %.5f fs, gain lane sum %lld loaded\n",
+              run.source.frequency, static_cast<long long>(lane_sum(loaded, tic::kGain)));
+
+  for (int i = 1; i <= 2; ++i) {
+    const std::string what = "update " + std::to_string(i);
+    run.run_to_last_window();
+    run.finish_update();
+    check_clamp_update(bench, what);
+    run.check_update(what);
+  }
+  run.report("loop_clamp_mean");
 }
 
 }  // namespace tb
