@@ -141,6 +141,7 @@ otherwise.
 | Statistics of every accumulation bit-exact, W = 12 to 16, with receive gaps, AGC steps, valid drops, clipping bursts and resets | 0 mismatches | | `make test` (`stats_*`, `tic_stats` unit lines) |
 | Every committed coefficient and health field bit-exact over TRACK updates, top level | 0 mismatches | | `make test` (`loop_*`) |
 | Every update of the loop engine alone bit-exact in every cycle: random and extreme statistics, every freeze reason, the concentration test next to its threshold, 255 learned updates, snapshot waits and soft resets | 0 mismatches | | `make test` (`loop_unit_*` lines) |
+| Committed vector of every learning loop sums to zero, also with lanes at their limits (host-loaded gains at -2048 and +2047, range-edge unit vectors) | 0 violations of the bound checkers' lane-mean and zero-sum assertions | lane mean within 16 LSB | `make test` (`loop_clamp_mean`, `loop_unit_clamp_mean`, every loop line) |
 | Update length and commit cycle | commit in n_last + 8192, checked at the exact cycle | under about 8,000 cycles of update | `make test` (`loop_commit_cycle`, `loop_unit_*`) |
 | Monitors, starvation counter, interrupt and health fields against the model, including a power cycle through SNAPSHOT and RESTORE | 0 mismatches | | `make test` (`monitor_*`, `starve`, `irq_same_cycle`, `power_cycle`) |
 | Convergence on the RTL from range-edge mismatch, image spurs after 40 updates by FFT, -1 dBFS tones 0.02 to 0.40 fs (mismatch seed 7) | -80.2 (5·fs/32) to -53.4 dBFS (0.25 fs + 0.6 %); the tones near 3·fs/32 and 5·fs/32 meet the target, eight tones miss it | -72 dBFS | `make sweep` (the eight listed) |
@@ -156,22 +157,23 @@ otherwise.
 | Image spurs with every lane at the range edge, ideal coefficients | -82.4 (alternating, 0.38 fs), -81.4 (alternating, 0.40 fs), -78.7 dBFS (pairs, 0.40 fs) | path share -82 dBFS | `make test` (oracle, two listed known issues) |
 | Formal proofs: bank commit and active copy, frozen coefficients at the bank, APB completer, register writes and holds, interrupt registers, bounded APB wait, sequencer mode changes and exclusions, capture schedule, the loop engine's frozen write-back and zero-sum fill | 12 of 12 property sets proved (k-induction at depth 2 to 6, or pdr; each of the five loop engine sets assumes only layers that other sets prove), every cover reached (the loop engine's from states that meet its invariants) | | `make formal` |
 | Planted faults | 49 rows: 45 killed (M83 and M87 on the loop unit bench), 3 proved equivalent by miters that the runner runs (M43, M62, M65), 1 waived as equivalent (M13), no survivor | at most 2 waived | `make mutants` |
-| Cells, whole block | 45,867, only the arithmetic bit cells, rows and trees kept | under 40,000 | `make synth` |
-| Worst setup slack at the slow corner | +195.3 ps (+195.3 ps register to register) | 0 | `make synth` |
+| Cells, whole block | 45,811, only the arithmetic bit cells, rows and trees kept | under 40,000 | `make synth` |
+| Worst setup slack at the slow corner | +270.0 ps (+335.5 ps register to register) | 0 | `make synth` |
 | Cells, correction path and bank | 23,852 (lane 6,368, differentiator 9,760, skew product 7,152, input 572) and 4,171, together 28,023 | 30,000 together | `make synth KEEP_UNITS=1` |
-| Cells, calibration side, sequencer and registers | 18,349 (capture 1,183, qualifier 1,258, lane sums 2,347, statistics 2,485, loop engine with its monitor 8,775, sequencer 483, registers 1,818), each unit kept whole with its outputs buffered | under 10,000 | `make synth KEEP_UNITS=1` |
-| Cells of the calibration units against the plan's lines | capture 1,183 (700), qualifier 1,258 (800), lane sums 2,347 (1,800), statistics 2,485 (2,000), loop engine with monitor 8,775 (2,500), sequencer 483 (500), registers 1,818 (1,200) | the plan's lines | `make synth KEEP_UNITS=1` |
+| Cells, calibration side, sequencer and registers | 18,760 (capture 1,183, qualifier 1,258, lane sums 2,347, statistics 2,563, loop engine with its monitor 9,108, sequencer 483, registers 1,818), each unit kept whole with its outputs buffered | under 10,000 | `make synth KEEP_UNITS=1` |
+| Cells of the calibration units against the plan's lines | capture 1,183 (700), qualifier 1,258 (800), lane sums 2,347 (1,800), statistics 2,563 (2,000), loop engine with monitor 9,108 (2,500), sequencer 483 (500), registers 1,818 (1,200) | the plan's lines | `make synth KEEP_UNITS=1` |
 | Layout, unit by unit | The lane, differentiator, skew product, input stage and sequencer units meet sign-off. The coefficient bank and the lane sums were stopped in detailed routing, and the other units are not laid out (table below). | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr TOP=<unit>` (table below) |
-| Calibration study, old against new update arithmetic, 40 updates, ten tones and noise, with the study's earlier timing (accumulations 520 words apart, skews within ±2048, every step limited to STEP_MAX alone) | image within +0.4 dB in every case; offset up to 3.7 dB worse in five tones (listed) | no case more than 1 dB worse | `make study STUDY_OPTIONS="--arith both"` |
-| Calibration study, image spurs after 40 updates (mean of 31 to 40), tones, full-width arithmetic, earlier timing | -74.0 to -55.6 dBFS | -72 dBFS | `make study` |
-| Calibration study, offset spurs after 40 updates, tones, full-width arithmetic, earlier timing | -95.4 to -102.0 dBFS | -85 dBFS | `make study` |
-| Calibration study, -6 dBFS noise, image and offset, by first-order theory from the residual mismatch, full-width arithmetic, earlier timing | -59.5 and -72.5 dBFS | -72 and -85 dBFS | `make study` |
+| Calibration study, old against new update arithmetic, 40 updates, ten tones and noise, with the study's earlier timing (accumulations 520 words apart, skews within ±2048, every step limited to STEP_MAX alone) and the earlier three-pass zero-sum fill | image within +0.4 dB in every case; offset up to 3.7 dB worse in five tones (listed) | no case more than 1 dB worse | `make study STUDY_OPTIONS="--arith both"` |
+| Calibration study, image spurs after 40 updates (mean of 31 to 40), tones, full-width arithmetic, earlier timing and fill | -74.0 to -55.6 dBFS | -72 dBFS | `make study` |
+| Calibration study, offset spurs after 40 updates, tones, full-width arithmetic, earlier timing and fill | -95.4 to -102.0 dBFS | -85 dBFS | `make study` |
+| Calibration study, -6 dBFS noise, image and offset, by first-order theory from the residual mismatch, full-width arithmetic, earlier timing and fill | -59.5 and -72.5 dBFS | -72 and -85 dBFS | `make study` |
 
 The whole-block count keeps only the arithmetic leaf cells, so it has no
 figure by unit; the `KEEP_UNITS=1` run keeps every unit whole as well and
-its total (47,548) includes the buffers the flow puts on their outputs. The
-worst path of the whole block runs from the loop engine's program counter
-through its operand select and adder into the ALU's flag.
+its total (47,959) includes the buffers the flow puts on their outputs. The
+worst path of the whole block runs from `paddr` through the register
+block's read select into its PRDATA register, and the worst path between
+registers from the statistics engine's write slot to a lane RAM macro.
 
 ### Layout
 
@@ -325,8 +327,8 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | At 0.10 fs the skew loop's step limit clips most skew errors: with mismatch seed 7 about 60 % of them exceed 2,048 LSB and are cut in every update, while the specification aims the limit at tones below about 0.05 fs. | Seen in the study's replay of the sweep's own sums at 0.10 fs (*Pecos-TIADC calibration algorithm*, Engine timing and the window phases). How much of the 0.10 fs image it accounts for has not been measured. |
 | The study's rule for the new update arithmetic, no case more than 1 dB worse after 40 updates, is missed for the offset spurs of five tones (+1.1 to +3.7 dB); every image figure is within 0.4 dB. | `make study STUDY_OPTIONS="--arith both"`. The old arithmetic run again with only its dither seed changed moves the same offset figures by -5.1 to +4.9 dB, and widening every width (24-bit mantissas, 22-bit operands, 10 guard bits) did not bring them closer, so we take the difference for the dither draw. Every offset stays at least 13 dB under -85 dBFS. The comparison ran before the concentration test's X gained three bits, and before the study took the engine's commit cycle, skew range and step limit. |
 | Tones exactly on an odd multiple of fs/32 freeze the gain and skew loops. | The spread test fires within about 2e-7 fs of a multiple of fs/32, where every lane sees one value per update and first-order estimators drive the gains to their limits. Such tones lie inside the target range. |
-| The block is over its area budget: 45,867 cells against 40,000, of which the calibration side takes 18,349 against 10,000. | `make synth` and `make synth KEEP_UNITS=1`. The correction path and bank meet their 30,000 share at 28,023. The word-serial loop engine with its monitor takes 8,775 cells against a plan of 2,500, down from 12,584 for the full-width engine and monitors and from 9,361 before its wide registers went behind clock gates. By our count it holds about 670 flops (about 260 for HEALTH, GEAR, UPDATE_COUNT and the monitor and starvation counters that the register map and the monitors need, about 130 of configuration held from its named cycles, about 280 of working registers, among them the 42-bit accumulator and the two 40-bit words of the skew chain), and with the 42-bit adder and shifter, the program table and the operand selects we estimate the function at about 7,000 cells at the minimum. Only the sequencer reaches its line. |
-| The statistics-side units and the register block are over their lines of the area plan: capture 1,183 against 700, qualifier 1,258 against 800, lane sums 2,347 against 1,800, statistics 2,485 against 2,000, registers 1,818 against 1,200. | `make synth KEEP_UNITS=1`, each count with the buffers on the kept unit's outputs. *Pecos-TIADC design description*, Area of the statistics side, counts what each function costs at the minimum: about 1,950 for the lane sums, 800 for the capture, 1,000 for the qualifier, 1,600 for the statistics engine and 1,170 for the registers. No feature was dropped. |
+| The block is over its area budget: 45,811 cells against 40,000, of which the calibration side takes 18,760 against 10,000. | `make synth` and `make synth KEEP_UNITS=1`. The correction path and bank meet their 30,000 share at 28,023. The word-serial loop engine with its monitor takes 9,108 cells against a plan of 2,500, down from 12,584 for the full-width engine and monitors; its wide registers behind clock gates saved 586 cells and the free-lane zero-sum fill added 333. By our count it holds about 670 flops (about 260 for HEALTH, GEAR, UPDATE_COUNT and the monitor and starvation counters that the register map and the monitors need, about 130 of configuration held from its named cycles, about 280 of working registers, among them the 42-bit accumulator and the two 40-bit words of the skew chain), and with the 42-bit adder and shifter, the program table and the operand selects we estimate the function at about 7,000 cells at the minimum. Only the sequencer reaches its line. |
+| The statistics-side units and the register block are over their lines of the area plan: capture 1,183 against 700, qualifier 1,258 against 800, lane sums 2,347 against 1,800, statistics 2,563 against 2,000, registers 1,818 against 1,200. | `make synth KEEP_UNITS=1`, each count with the buffers on the kept unit's outputs. *Pecos-TIADC design description*, Area of the statistics side, counts what each function costs at the minimum: about 1,950 for the lane sums, 800 for the capture, 1,000 for the qualifier, 1,600 for the statistics engine and 1,170 for the registers. No feature was dropped. |
 | Two oracle cases exceed the correction path's own -82 dBFS image share: every lane at ±1 ps in ++-- pairs at 0.40 fs gives -78.7 dBFS and alternating at 0.40 fs -81.4 dBFS, with ideal coefficients. | The differentiator works on the skewed stream, which leaves a second-order term, and its flatness error peaks at the band edge. Both stay under the -72 dBFS target. Listed in `dv/tests/known_issues.txt`. |
 | A legal period-4 pattern of gains, skews and ±31 LSB offsets leaves a -94.9 dBFS offset spur at fs/2 with host-loaded ideal coefficients, against the path's -95 dBFS share. | `make test` (oracle case `period4_offsets`, listed). The truncated gain rows lose 0 to 2.2 units of 2^-6 LSB depending on the lane's Booth digits, and the rounding of dr adds a bias that follows the lane's skew. The offset loop absorbs both in TRACK. |
 | During pull-in the skew errors carry a ramp of up to about 6 skew LSB per update. | When lane powers differ by more than about 3 % the deviation shift d is 1 or more, and the floors of dp and dr, the same on every lane, add the same term to every pair statistic. Converged sets have d = 0, and the ramp moved no image figure of the study (review case N3). |
