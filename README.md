@@ -144,12 +144,12 @@ otherwise.
 | Committed vector of every learning loop sums to zero, also with lanes at their limits (host-loaded gains at -2048 and +2047, range-edge unit vectors) | 0 violations of the bound checkers' lane-mean and zero-sum assertions | lane mean within 16 LSB | `make test` (`loop_clamp_mean`, `loop_unit_clamp_mean`, every loop line) |
 | Update length and commit cycle | commit in n_last + 8192, checked at the exact cycle | under about 8,000 cycles of update | `make test` (`loop_commit_cycle`, `loop_unit_*`) |
 | Monitors, starvation counter, interrupt and health fields against the model, including a power cycle through SNAPSHOT and RESTORE | 0 mismatches | | `make test` (`monitor_*`, `starve`, `irq_same_cycle`, `power_cycle`) |
-| Convergence on the RTL from range-edge mismatch, image spurs after 40 updates by FFT, -1 dBFS tones 0.02 to 0.40 fs (mismatch seed 7) | -80.2 (5·fs/32) to -53.4 dBFS (0.25 fs + 0.6 %); the tones near 3·fs/32 and 5·fs/32 meet the target, eight tones miss it | -72 dBFS | `make sweep` (the eight listed) |
-| Same runs, offset spurs, tones | -107.8 to -93.4 dBFS | -85 dBFS | `make sweep` |
-| Same runs, -6 dBFS noise, image and offset, by first-order theory from the committed coefficients | -63.7 and -78.6 dBFS | -72 and -85 dBFS | `make sweep` (listed) |
+| Convergence on the RTL from range-edge mismatch, image spurs after 40 updates by FFT, -1 dBFS tones 0.02 to 0.40 fs (mismatch seed 7) | -79.9 (5·fs/32) to -53.3 dBFS (0.25 fs + 0.6 %); the tones near 3·fs/32 and 5·fs/32 meet the target, eight tones miss it | -72 dBFS | `make sweep` (the eight listed) |
+| Same runs, offset spurs, tones | -107.8 to -95.2 dBFS | -85 dBFS | `make sweep` |
+| Same runs, -6 dBFS noise, image and offset, by first-order theory from the committed coefficients | -63.7 and -78.5 dBFS | -72 and -85 dBFS | `make sweep` (listed) |
 | Measured spurs against first-order theory from the residual mismatch | 19 of 19 cases agree | 10 % + -106 dBFS | `make sweep` |
 | Corner cases on the RTL: tone on 3·fs/16, at 0.49 fs, 0.5 ps skew step, receive gaps with AGC steps, clipping bursts, power cycle | freezes, exact holds and restore as specified | | `make sweep`; `make test` runs t0.13 and clip |
-| Tone 101 kHz above fs/16 | offset loop frozen, skew residual -7.5 dB | 20 dB (the case's own check) | `make sweep` (listed) |
+| Tone 101 kHz above fs/16 | offset loop frozen, skew residual -7.4 dB | 20 dB (the case's own check) | `make sweep` (listed) |
 | Line and branch coverage of the RTL over the test lists | 100.0 % of 1,931 lines and 100.0 % of 800 branches, every cover point hit | 90 % | `make coverage` |
 | Image spurs with ideal coefficients, -1 dBFS tones 0.02 to 0.40 fs | -104.0 to -87.2 dBFS | path share -82, target -72 dBFS | `make test` (oracle) |
 | Offset spurs with ideal coefficients, tones | -107.2 to -105.6 dBFS | path share -95, target -85 dBFS | `make test` (oracle) |
@@ -251,29 +251,30 @@ gives the same case on the engine before the word-serial one, as its own
 
 | Case | Image dBFS | Offset dBFS | Full-width engine | Verdict |
 |---|---|---|---|---|
-| Tone 0.02 fs | -68.8 | -107.8 | -66.1, -102.2 | misses -72 (listed) |
-| Tone 0.05 fs | -65.6 | -102.2 | -67.4, -105.0 | misses -72 (listed) |
-| Tone 0.10 fs | -58.3 | -104.3 | -64.6, -97.2 | misses -72 (listed) |
-| Tone 0.13 fs | -55.1 | -98.1 | -60.0, -97.2 | misses -72 (listed) |
-| Tone 0.25 fs - 0.6 % | -66.8 | -98.2 | -57.0, -98.0 | misses -72 (listed) |
-| Tone 0.25 fs + 0.6 % | -53.4 | -93.4 | -57.9, -98.9 | misses -72 (listed) |
-| Tone near 3·fs/32 | -74.2 | -105.0 | -67.3, -105.8 | meets both targets |
-| Tone near 5·fs/32 | -80.2 | -106.8 | -66.8, -101.6 | meets both targets |
-| Tone 0.31 fs | -59.1 | -102.9 | -67.6, -102.8 | misses -72 (listed) |
-| Tone 0.40 fs | -62.0 | -101.4 | -57.6, -105.7 | misses -72 (listed) |
-| Noise 0.05 to 0.40 fs, -6 dBFS | -63.7 | -78.6 | -60.7, -76.4 | misses -72 and -85 (listed) |
+| Tone 0.02 fs | -68.8 | -106.6 | -66.1, -102.2 | misses -72 (listed) |
+| Tone 0.05 fs | -65.5 | -107.8 | -67.4, -105.0 | misses -72 (listed) |
+| Tone 0.10 fs | -58.3 | -99.8 | -64.6, -97.2 | misses -72 (listed) |
+| Tone 0.13 fs | -55.1 | -101.7 | -60.0, -97.2 | misses -72 (listed) |
+| Tone 0.25 fs - 0.6 % | -66.9 | -99.4 | -57.0, -98.0 | misses -72 (listed) |
+| Tone 0.25 fs + 0.6 % | -53.3 | -95.2 | -57.9, -98.9 | misses -72 (listed) |
+| Tone near 3·fs/32 | -74.5 | -104.6 | -67.3, -105.8 | meets both targets |
+| Tone near 5·fs/32 | -79.9 | -105.1 | -66.8, -101.6 | meets both targets |
+| Tone 0.31 fs | -59.2 | -100.6 | -67.6, -102.8 | misses -72 (listed) |
+| Tone 0.40 fs | -62.0 | -101.6 | -57.6, -105.7 | misses -72 (listed) |
+| Noise 0.05 to 0.40 fs, -6 dBFS | -63.7 | -78.5 | -60.7, -76.4 | misses -72 and -85 (listed) |
 | Tone exactly on 3·fs/16 | -37.6 | -37.6 | -37.6, -37.6 | pass: offset, gain and skew frozen in every update, offsets bit-exact |
-| Tone 101 kHz above fs/16 | -70.7 | -42.0 | -67.4, -42.0 | offset frozen; skew residual only -7.5 dB against the case's 20 dB (listed) |
-| Tone 0.49 fs | -46.4 | -104.5 | -46.6, -99.1 | pass: skew frozen, skews bit-exact, offsets and gains converge |
-| 0.5 ps skew step on lane 5 after update 20, 0.10 fs | -58.3 | -104.1 | -65.9, -97.6 | pass: within 20 dB of the case without the step |
-| Receive gaps, AGC steps and valid drops, 0.13 fs | -56.5 | -92.1 | -57.3, -93.1 | pass: every loop learns in every update |
-| Clipping bursts, 0.13 fs | -55.8 | -85.9 | -57.5, -83.6 | pass: the updates that must freeze do, the others learn |
-| Power cycle after 0.13 fs | -55.1 | -98.1 | -60.0, -97.2 | pass: the same output words after SNAPSHOT, `rst_n` and RESTORE, final gears after |
-| `loop_skew_walk`: 40 updates at 0.02 fs, then 40 at 0.13 fs | -61.2 | -103.4 | -61.2, -99.3 | pass: image 6.1 dB and offset 5.3 dB better than t0.13 |
+| Tone 101 kHz above fs/16 | -70.4 | -42.0 | -67.4, -42.0 | offset frozen; skew residual only -7.4 dB against the case's 20 dB (listed) |
+| Tone 0.49 fs | -46.4 | -102.1 | -46.6, -99.1 | pass: skew frozen, skews bit-exact, offsets and gains converge |
+| 0.5 ps skew step on lane 5 after update 20, 0.10 fs | -58.3 | -99.7 | -65.9, -97.6 | pass: within 20 dB of the case without the step |
+| Receive gaps, AGC steps and valid drops, 0.13 fs | -56.5 | -93.8 | -57.3, -93.1 | pass: every loop learns in every update |
+| Clipping bursts, 0.13 fs | -55.8 | -86.5 | -57.5, -83.6 | pass: the updates that must freeze do, the others learn |
+| Power cycle after 0.13 fs | -55.1 | -101.7 | -60.0, -97.2 | pass: the same output words after SNAPSHOT, `rst_n` and RESTORE, final gears after |
+| `loop_skew_walk`: 40 updates at 0.02 fs, then 40 at 0.13 fs | -61.2 | -109.0 | -61.2, -99.3 | pass: image 6.1 dB and offset 7.3 dB better than t0.13 |
 
 The two cases that had got more than 3 dB worse with the skew range, 0.10 fs
 and the skew step, were run with three mismatch seeds on both engines
-(`dv/pymodel/sweep.py --cases t0.10 skew_step --seeds 7 8 9`). At 0.10 fs the
+(`dv/pymodel/sweep.py --cases t0.10 skew_step --seeds 7 8 9`, before the
+free-lane zero-sum fill, which left both seed-7 images unchanged). At 0.10 fs the
 word-serial engine gives -58.3, -56.1 and -58.7 dBFS against -64.6, -64.0 and
 -64.0 for the full-width engine, and the skew step case -58.3, -56.3 and
 -59.3 against -65.9, -63.9 and -63.9. The gap of 5 to 8 dB holds for every
@@ -322,7 +323,7 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 |---|---|
 | The RTL convergence sweep misses the image target for eight of the ten tones after 40 updates, and both targets for noise (figures in the sweep table). | `make sweep`, listed per case in `dv/tests/known_issues.txt`. The measured spurs agree with first-order theory from the committed coefficients in every case, so the miss is the estimators' window-phase term below, not the hardware. |
 | The image target is not met by the algorithm: -1 dBFS tones reach -74.0 to -55.6 dBFS after 40 updates (mean of updates 31 to 40) and -6 dBFS noise -59.5 dBFS, against -72 dBFS. | `make study`. Every sample of a window sees the same tone phase, so the lane powers and pair products of an update carry a term shaped like a gain or skew pattern. Estimators that cancel it are blind to two gain and skew combinations, and those that learn them must average it out; ideal averaging over 40 x 2^12 windows leaves -57.5 to -67.7 dBFS for tones and -61.8 dBFS for noise. Two attempts, the second with window-phase-cancelling estimators for gain and skew together (*Pecos-TIADC calibration algorithm*, Window-phase limit). |
-| The offset target is missed for -6 dBFS noise: -72.5 dBFS in the study (mean of updates 31 to 40) and -78.6 dBFS on the RTL after update 40, against -85 dBFS. | `make study` and `make sweep`. The lane means learn the noise's own content at k·fs/16; no blind estimator separates the two within 40 updates. |
+| The offset target is missed for -6 dBFS noise: -72.5 dBFS in the study (mean of updates 31 to 40) and -78.5 dBFS on the RTL after update 40, against -85 dBFS. | `make study` and `make sweep`. The lane means learn the noise's own content at k·fs/16; no blind estimator separates the two within 40 updates. |
 | Single sweep draws move by several dB from one engine to the next: with the word-serial engine four tones got 4.4 to 8.5 dB worse (0.10 fs -6.3 dB, 0.31 fs -8.5 dB) and five got 3.0 to 13.4 dB better. | `make sweep`. At 0.10 fs, and in the skew step case at the same frequency, the word-serial engine is 5 to 8 dB worse than the full-width engine with each of three mismatch seeds (sweep table). The cause is the commit cycle, not the arithmetic: the word-serial engine commits in n_last + 8192 instead of n_last + 1024, so every later accumulation takes its windows at other tone phases and the loops average another sequence of the window-phase term, one that the three seeds share. The study with each engine's commit cycle and the sweep's tone reproduces both engines' figures within 0.3 dB, and its two arithmetics agree within 0.1 dB at the word-serial engine's cycle. Over 29 tones near 0.10 fs the study finds the later commit worse at 22, by 2.3 dB in the power mean, a share whose mechanism is not found, while near 0.31 fs the same scan favours the later commit by 5.2 dB; we do not propose a change of the commit cycle before the scan has been run at the other tones (*Pecos-TIADC calibration algorithm*, Engine timing and the window phases). Single draws elsewhere moved both ways. |
 | At 0.10 fs the skew loop's step limit clips most skew errors: with mismatch seed 7 about 60 % of them exceed 2,048 LSB and are cut in every update, while the specification aims the limit at tones below about 0.05 fs. | Seen in the study's replay of the sweep's own sums at 0.10 fs (*Pecos-TIADC calibration algorithm*, Engine timing and the window phases). How much of the 0.10 fs image it accounts for has not been measured. |
 | The study's rule for the new update arithmetic, no case more than 1 dB worse after 40 updates, is missed for the offset spurs of five tones (+1.1 to +3.7 dB); every image figure is within 0.4 dB. | `make study STUDY_OPTIONS="--arith both"`. The old arithmetic run again with only its dither seed changed moves the same offset figures by -5.1 to +4.9 dB, and widening every width (24-bit mantissas, 22-bit operands, 10 guard bits) did not bring them closer, so we take the difference for the dither draw. Every offset stays at least 13 dB under -85 dBFS. The comparison ran before the concentration test's X gained three bits, and before the study took the engine's commit cycle, skew range and step limit. |
