@@ -8,11 +8,11 @@
 // proves one layer by induction from reset and assumes only layers that
 // other sets prove without it, so the assumptions form no cycle:
 //
-//   loop        1  program structure and frozen write-back
-//   loop_fill   2  the fill lane by lane                      assumes 1
-//   loop_lanes  3  harness sums over the lanes written         assumes 1
-//   loop_total  4  T and the sum of an uncut pass              assumes 1, 2
-//   loop_zero   5  zero-sum result                            assumes 1, 3, 4
+//   loop        1  program structure, lanes of a pass, frozen write-back
+//   loop_fill   2  values in range, settle lane steps, CLAMPED   assumes 1
+//   loop_lanes  3  harness sum over the lanes written            assumes 1
+//   loop_total  4  T of the step and spread passes               assumes 1
+//   loop_zero   5  settle pass and zero-sum result               assumes 1 to 4
 //
 // One induction over all of them did not finish in 20 minutes. The cover
 // tasks assume every layer and start from any state that meets them,
@@ -63,9 +63,8 @@ module tic_loop_formal
   localparam int unsigned LayerTotal = 4;
   localparam int unsigned LayerZero = 5;
   localparam logic [LayerZero:0] Assumed =
-      Layer == LayerFill || Layer == LayerLanes ? 6'b000010 :
-      Layer == LayerTotal ? 6'b000110 :
-      Layer == LayerZero ? 6'b011010 : 6'b000000;
+      Layer == LayerFill || Layer == LayerLanes || Layer == LayerTotal ? 6'b000010 :
+      Layer == LayerZero ? 6'b011110 : 6'b000000;
 `ifdef TIC_LOOP_COVER
   localparam bit AssumeAll = 1'b1;
 `else
@@ -75,7 +74,6 @@ module tic_loop_formal
   localparam int unsigned AccWidth = LoopAccWidth;
   localparam int unsigned SumWidth = VectorSumWidth;
   localparam logic [NumLanes-1:0] AllLanes = '1;
-  localparam int unsigned MeanShiftBits = 4;
 
   // Addresses of the program table (rtl/gen_loop_program.py). The layout
   // check below fails if the table moves under them.
@@ -117,19 +115,26 @@ module tic_loop_formal
   localparam int unsigned PcStepLow = 238;
   localparam int unsigned PcStepWrite = 242;
   localparam int unsigned PcFill = 243;
-  localparam int unsigned PcFillRead = 244;
-  localparam int unsigned PcFillLoad = 245;
-  localparam int unsigned PcFillWrite = 251;
-  localparam int unsigned PcFillHigh = 252;
-  localparam int unsigned PcFillTotal = 253;
-  localparam int unsigned PcFillPass = 254;
-  localparam int unsigned PcFillReturn = 255;
-  localparam int unsigned PcFrozen = 256;
-  localparam int unsigned PcFrozenLoad = 257;
-  localparam int unsigned PcFrozenWrite = 258;
-  localparam int unsigned PcFrozenReturn = 259;
-  localparam int unsigned PcPair = 260;
-  localparam int unsigned PcLast = 278;
+  localparam int unsigned PcFillDivide = 248;
+  localparam int unsigned PcFillDivideEnd = 250;
+  localparam int unsigned PcFillStart = 256;
+  localparam int unsigned PcFillRead = 257;
+  localparam int unsigned PcFillLow = 260;
+  localparam int unsigned PcFillWrite = 264;
+  localparam int unsigned PcFillPass = 265;
+  localparam int unsigned PcSettle = 266;
+  localparam int unsigned PcSettleTotal = 267;
+  localparam int unsigned PcSettleRead = 268;
+  localparam int unsigned PcSettleLoad = 269;
+  localparam int unsigned PcSettleLow = 271;
+  localparam int unsigned PcSettleWrite = 275;
+  localparam int unsigned PcFillReturn = 276;
+  localparam int unsigned PcFrozen = 277;
+  localparam int unsigned PcFrozenLoad = 278;
+  localparam int unsigned PcFrozenWrite = 279;
+  localparam int unsigned PcFrozenReturn = 280;
+  localparam int unsigned PcPair = 281;
+  localparam int unsigned PcLast = 299;
 
   // Probed active entry, chosen by the solver and held
   coef_kind_e probe_kind;
@@ -223,6 +228,9 @@ module tic_loop_formal
   logic flag;
   logic [SumWidth-1:0] total;
   logic [SumWidth-1:0] fill_total;
+  logic [1:0] pass;
+  logic fill_rotate;
+  logic [LoopWordWidth-1:0] tmp;
   logic [NumLoops-1:0] learn;
   logic [NumLoops-1:0] clamped;
   logic [CoefWidth-1:0] coef;
@@ -240,6 +248,9 @@ module tic_loop_formal
   assign flag = u_dut.u_loop.flag;
   assign total = u_dut.u_loop.total;
   assign fill_total = u_dut.u_loop.fill_total;
+  assign pass = u_dut.u_loop.u_program.pass;
+  assign fill_rotate = u_dut.u_loop.fill_rotate;
+  assign tmp = u_dut.u_loop.tmp;
   assign learn = u_dut.u_loop.learn;
   assign clamped = u_dut.u_loop.clamped;
   assign coef = u_dut.u_loop.coef;
@@ -275,6 +286,11 @@ module tic_loop_formal
   end
 
   // Program position
+  function automatic logic between(input logic [LoopPcWidth-1:0] at, input int unsigned low,
+                                  input int unsigned high);
+    return at >= LoopPcWidth'(low) && at <= LoopPcWidth'(high);
+  endfunction
+
   logic in_step;
   logic in_fill;
   logic in_frozen;
@@ -284,16 +300,11 @@ module tic_loop_formal
   logic frozen;
   logic [1:0] home_loop;
 
-  assign in_step = pc >= LoopPcWidth'(PcStep) && pc <= LoopPcWidth'(PcStepWrite);
-  assign in_fill = pc >= LoopPcWidth'(PcFill) && pc <= LoopPcWidth'(PcFillReturn);
-  assign in_frozen = pc >= LoopPcWidth'(PcFrozen) && pc <= LoopPcWidth'(PcFrozenReturn);
-  assign in_pair = pc >= LoopPcWidth'(PcPair) && pc <= LoopPcWidth'(PcLast);
+  assign in_step = between(pc, PcStep, PcStepWrite);
+  assign in_fill = between(pc, PcFill, PcFillReturn);
+  assign in_frozen = between(pc, PcFrozen, PcFrozenReturn);
+  assign in_pair = between(pc, PcPair, PcLast);
   assign home = in_step || in_fill || in_frozen || in_pair ? return_pc : pc;
-
-  function automatic logic between(input logic [LoopPcWidth-1:0] at, input int unsigned low,
-                                  input int unsigned high);
-    return at >= LoopPcWidth'(low) && at <= LoopPcWidth'(high);
-  endfunction
 
   assign learning = running && !in_frozen &&
       (between(home, PcOffsetBranch + 1, PcOffsetFillReturn) ||
@@ -308,11 +319,10 @@ module tic_loop_formal
     else home_loop = 2'(LoopSkew);
   end
 
-  // Harness record of the current pass: lanes written, the sum of the
-  // values written, and the shadow values when the fill pass began
+  // Harness record of the current pass: lanes written and the sum of the
+  // values written since SetLoop or FillStart
   logic [NumLanes-1:0] written;
   logic [SumWidth-1:0] written_sum;
-  logic [NumLanes-1:0][CoefWidth-1:0] snapshot;
   logic pass_clear;
   logic fill_start;
 
@@ -320,23 +330,25 @@ module tic_loop_formal
   assign fill_start = go && instr.act == ActFillStart;
 
   always_ff @(posedge clk) begin
-    if (pass_clear) begin
+    if (!running || pass_clear) begin
       written <= '0;
       written_sum <= '0;
     end else if (wr_en) begin
       written[wr_lane] <= 1'b1;
       written_sum <= written_sum + SumWidth'(signed'(wr_data));
     end
-    if (fill_start) snapshot <= shadow;
   end
 
-  // Sums and lane masks
+  // Sums and lane masks. A sum adds the lanes from lane start on.
   function automatic logic [SumWidth-1:0] lane_sum_of(
-      input logic [NumLanes-1:0] mask, input logic [NumLanes-1:0][CoefWidth-1:0] values);
+      input logic [NumLanes-1:0] mask, input logic [NumLanes-1:0][CoefWidth-1:0] values,
+      input logic [LaneIdxWidth-1:0] start);
     logic [SumWidth-1:0] sum;
+    logic [LaneIdxWidth-1:0] at;
     sum = '0;
-    for (int l = 0; l < NumLanes; l++) begin
-      if (mask[l]) sum = sum + SumWidth'(signed'(values[l]));
+    for (int k = 0; k < NumLanes; k++) begin
+      at = start + LaneIdxWidth'(k);
+      if (mask[at]) sum = sum + SumWidth'(signed'(values[at]));
     end
     return sum;
   endfunction
@@ -353,142 +365,116 @@ module tic_loop_formal
     return mask;
   endfunction
 
-  logic [NumLanes-1:0][CoefWidth-1:0] current;
-  logic [SumWidth-1:0] written_shadow_sum;
-  logic [SumWidth-1:0] shadow_sum;
-  logic [SumWidth-1:0] snapshot_sum;
-
-  assign current = shadow;
-  assign written_shadow_sum = lane_sum_of(written, current);
-  assign shadow_sum = lane_sum_of(AllLanes, current);
-  assign snapshot_sum = lane_sum_of(AllLanes, snapshot);
-
-  // Expected fill result of a lane: v - m - below before the range cut.
-  // Every fill value fits the width of T, so the harness works in it.
-  typedef logic signed [SumWidth-1:0] value_t;
-
-  value_t low;
-  value_t high;
-  logic signed [AccWidth-1:0] acc_value;
-  logic signed [AccWidth-1:0] acc_low;
-  logic signed [AccWidth-1:0] acc_high;
-
-  assign low = SumWidth'(range_low);
-  assign high = SumWidth'(range_high);
-  assign acc_value = signed'(acc);
-  assign acc_low = AccWidth'(range_low);
-  assign acc_high = AccWidth'(range_high);
-
-  function automatic value_t fill_expected(input logic [CoefWidth-1:0] value,
-                                           input logic [SumWidth-1:0] fill_sum,
-                                           input logic [LaneIdxWidth-1:0] at,
-                                           input logic [LaneIdxWidth-1:0] start);
-    logic below;
-    below = LaneIdxWidth'(at - start) < fill_sum[MeanShiftBits-1:0];
-    return SumWidth'(signed'(value)) - SumWidth'(signed'(fill_sum[SumWidth-1:MeanShiftBits])) -
-        SumWidth'(below);
+  // The fill visits lane (start + k) mod 16 in its k-th lane step
+  function automatic logic [NumLanes-1:0] lanes_visited(input logic [LaneIdxWidth-1:0] count,
+                                                        input logic [LaneIdxWidth-1:0] start);
+    logic [NumLanes-1:0] mask;
+    for (int l = 0; l < NumLanes; l++) mask[l] = LaneIdxWidth'(LaneIdxWidth'(l) - start) < count;
+    return mask;
   endfunction
 
-  function automatic value_t cut(input value_t value, input value_t bottom, input value_t top);
-    return value < bottom ? bottom : value > top ? top : value;
-  endfunction
-
-  logic [LaneIdxWidth-1:0] rotation;
-  value_t expected;
-  value_t raised;
-  value_t landed;
-
-  assign rotation = update_count[LaneIdxWidth-1:0];
-  assign expected = fill_expected(snapshot[lane], fill_total, lane, rotation);
-  assign raised = expected < low ? low : expected;
-  assign landed = cut(expected, low, high);
-
-  // Every lane of the fill pass: untouched lanes still hold their snapshot,
-  // written lanes hold the cut expected value and lie strictly inside the
-  // range unless CLAMPED is set. The lane in flight at the two marking
-  // instructions is left to the per-address invariants.
-  function automatic logic fill_lanes_ok(
-      input logic [NumLanes-1:0] mask, input logic [NumLanes-1:0][CoefWidth-1:0] values,
-      input logic [NumLanes-1:0][CoefWidth-1:0] start_values, input logic [SumWidth-1:0] fill_sum,
-      input logic [LaneIdxWidth-1:0] start, input value_t bottom, input value_t top,
-      input logic is_clamped, input logic [NumLanes-1:0] in_flight);
+  function automatic logic lanes_in_range(input logic [NumLanes-1:0] mask,
+                                          input logic [NumLanes-1:0][CoefWidth-1:0] values,
+                                          input logic signed [CoefWidth-1:0] bottom,
+                                          input logic signed [CoefWidth-1:0] top);
     logic ok;
-    value_t value;
     ok = 1'b1;
     for (int l = 0; l < NumLanes; l++) begin
-      value = SumWidth'(signed'(values[l]));
-      if (!mask[l]) begin
-        ok = ok && values[l] == start_values[l];
-      end else begin
-        ok = ok && value == cut(fill_expected(start_values[l], fill_sum, LaneIdxWidth'(l), start),
-                                bottom, top);
-        if (!in_flight[l]) ok = ok && (is_clamped || (value > bottom && value < top));
-      end
+      if (mask[l]) ok = ok && signed'(values[l]) >= bottom && signed'(values[l]) <= top;
     end
     return ok;
   endfunction
 
-  logic marking;
-  logic [NumLanes-1:0] in_flight;
-
-  assign marking = pc == LoopPcWidth'(PcFillHigh) || pc == LoopPcWidth'(PcFillTotal);
-  assign in_flight = marking ? NumLanes'(1) << lane : '0;
-
-  // Running sums of the fill pass for layer 3, each taken when the lane's
-  // value joins T: the snapshot values, the means m and the extra units of
-  // the lanes done so far
-  logic [4:0] lanes_done;
-  logic [SumWidth-1:0] base_sum;
-  logic [SumWidth-1:0] mean_total;
-  logic [SumWidth-1:0] below_count;
-  logic fill_write;
-  logic fill_add;
-  logic [NumLanes-1:0] below_lanes;
-
-  function automatic logic [NumLanes-1:0] lanes_taking_one(input logic [LaneIdxWidth-1:0] start,
-                                                           input logic [LaneIdxWidth-1:0] rest);
+  function automatic logic [NumLanes-1:0] lanes_at_limit(
+      input logic [NumLanes-1:0][CoefWidth-1:0] values, input logic [CoefWidth-1:0] bottom,
+      input logic [CoefWidth-1:0] top);
     logic [NumLanes-1:0] mask;
-    for (int l = 0; l < NumLanes; l++) mask[l] = LaneIdxWidth'(LaneIdxWidth'(l) - start) < rest;
+    for (int l = 0; l < NumLanes; l++) mask[l] = values[l] == bottom || values[l] == top;
     return mask;
   endfunction
 
-  function automatic logic [4:0] count_of(input logic [NumLanes-1:0] mask);
-    logic [4:0] count;
-    count = '0;
-    for (int l = 0; l < NumLanes; l++) count = count + 5'(mask[l]);
-    return count;
-  endfunction
-
-  function automatic logic [SumWidth-1:0] times(input logic [SumWidth-1:0] value,
-                                                input logic [4:0] count);
-    logic [SumWidth-1:0] product;
-    product = '0;
-    for (int n = 1; n <= NumLanes; n++) begin
-      if (count == 5'(n)) product = value * SumWidth'(n);
+  // While R is positive every lane the settle pass has visited sits at lo,
+  // and while it is negative at hi
+  function automatic logic limits_follow_rest(input logic [NumLanes-1:0] mask,
+                                              input logic [NumLanes-1:0][CoefWidth-1:0] values,
+                                              input logic signed [SumWidth-1:0] rest,
+                                              input logic [CoefWidth-1:0] bottom,
+                                              input logic [CoefWidth-1:0] top);
+    logic ok;
+    ok = 1'b1;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (mask[l] && rest > 0) ok = ok && values[l] == bottom;
+      if (mask[l] && rest < 0) ok = ok && values[l] == top;
     end
-    return product;
+    return ok;
   endfunction
 
-  logic [SumWidth-1:0] mean;
+  // Visiting order. The harness keeps a second copy of the shadow values
+  // and of the lanes written, indexed by the visit k = (lane - r) mod 16,
+  // and the sums of the fill are taken over it. The solver then finds the
+  // write of the k-th lane step at index k, as for a step pass. Over the
+  // lane-indexed copy the sums of the fill did not close within the time
+  // limit.
+  logic [NumLanes-1:0][CoefWidth-1:0] current;
+  logic [LaneIdxWidth-1:0] rotation;
+  logic visiting;
+  logic [NumLanes-1:0][CoefWidth-1:0] visit;
+  logic [NumLanes-1:0] visit_written;
+  logic [LaneIdxWidth-1:0] visit_at;
+  logic [SumWidth-1:0] written_shadow_sum;
+  logic [SumWidth-1:0] visit_sum;
+  logic [SumWidth-1:0] shadow_sum;
 
-  assign mean = SumWidth'(signed'(fill_total[SumWidth-1:MeanShiftBits]));
-  assign fill_write = wr_en && learning && in_fill;
-  assign fill_add = go && learning && pc == LoopPcWidth'(PcFillTotal);
-  assign below_lanes = lanes_taking_one(rotation, fill_total[MeanShiftBits-1:0]);
+  assign current = shadow;
+  assign rotation = update_count[LaneIdxWidth-1:0];
+  assign visiting = between(pc, PcFillRead, PcFillReturn) ||
+      (pass != '0 && between(pc, PcFill, PcFillStart));
+  assign visit_at = wr_lane - rotation;
 
   always_ff @(posedge clk) begin
-    if (fill_start) begin
-      lanes_done <= '0;
-      base_sum <= '0;
-      mean_total <= '0;
-      below_count <= '0;
-    end else if (fill_add) begin
-      lanes_done <= lanes_done + 1'b1;
-      base_sum <= base_sum + SumWidth'(signed'(snapshot[lane]));
-      mean_total <= mean_total + mean;
-      below_count <= below_count + SumWidth'(below_lanes[lane]);
+    if (!running || set_loop) begin
+      for (int k = 0; k < NumLanes; k++) visit[k] <= shadow_next[rotation+LaneIdxWidth'(k)];
+    end else if (wr_en) begin
+      visit[visit_at] <= wr_data;
     end
+    if (!running || pass_clear) visit_written <= '0;
+    else if (wr_en) visit_written[visit_at] <= 1'b1;
   end
+
+  assign written_shadow_sum = visiting ? lane_sum_of(visit_written, visit, '0) :
+      lane_sum_of(written, current, '0);
+  assign visit_sum = lane_sum_of(AllLanes, visit, '0);
+  assign shadow_sum = lane_sum_of(AllLanes, current, rotation);
+
+  // Range cut: Less lo, Load lo, More hi, Load hi, then the write
+  logic signed [AccWidth-1:0] acc_value;
+  logic signed [AccWidth-1:0] acc_low;
+  logic signed [AccWidth-1:0] acc_high;
+
+  assign acc_value = signed'(acc);
+  assign acc_low = AccWidth'(range_low);
+  assign acc_high = AccWidth'(range_high);
+
+  function automatic logic cut_holds(input logic [LoopPcWidth-1:0] at, input int unsigned less_at,
+                                     input logic signed [AccWidth-1:0] value,
+                                     input logic less_flag, input logic signed [AccWidth-1:0] bottom,
+                                     input logic signed [AccWidth-1:0] top);
+    return (at != LoopPcWidth'(less_at + 1) || less_flag == (value < bottom)) &&
+        (at != LoopPcWidth'(less_at + 2) || value >= bottom) &&
+        (at != LoopPcWidth'(less_at + 3) || (value >= bottom && less_flag == (value > top))) &&
+        (at != LoopPcWidth'(less_at + 4) || (value >= bottom && value <= top));
+  endfunction
+
+  // Settle lane: v' = sat(v - R, lo, hi) with R in T and v - R kept in Tmp
+  logic signed [AccWidth-1:0] visit_value;
+  logic signed [AccWidth-1:0] settle_diff;
+  logic signed [AccWidth-1:0] settle_raised;
+  logic signed [AccWidth-1:0] settle_new;
+
+  assign visit_value = AccWidth'(signed'(shadow[wr_lane]));
+  assign settle_diff = visit_value - AccWidth'(signed'(total));
+  assign settle_raised = settle_diff < acc_low ? acc_low : settle_diff;
+  assign settle_new = settle_raised > acc_high ? acc_high : settle_raised;
 
   // Reset in the first cycle of the proof, and every property from the
   // cycle after it. The cover tasks start in a state that meets them.
@@ -522,7 +508,8 @@ module tic_loop_formal
       ((pc != LoopPcWidth'(PcFrozenLoad) || coef == probe_value) &&
        (pc != LoopPcWidth'(PcFrozenWrite) || acc[CoefWidth-1:0] == probe_value)))
 
-  // Step and fill passes write every lane exactly once, for the loop in work
+  // Step, spread and settle passes write every lane exactly once, for the
+  // loop in work
   `TIC_LOOP_PROPERTY(LayerProgram, writes_kind_valid,
       !wr_en || (running && wr_kind == coef_kind_e'(loop_sel)))
 
@@ -537,18 +524,33 @@ module tic_loop_formal
       !running ||
       (pc <= LoopPcWidth'(PcLast) &&
        (instr.write == (pc == LoopPcWidth'(PcStepWrite) || pc == LoopPcWidth'(PcFillWrite) ||
-                        pc == LoopPcWidth'(PcFrozenWrite))) &&
-       ((instr.act == ActFillStart) == (pc == LoopPcWidth'(PcFill))) &&
+                        pc == LoopPcWidth'(PcSettleWrite) || pc == LoopPcWidth'(PcFrozenWrite))) &&
+       ((instr.act == ActFillStart) ==
+        (pc == LoopPcWidth'(PcFillStart) || pc == LoopPcWidth'(PcSettle))) &&
+       ((instr.act == ActFillEnd) == (pc == LoopPcWidth'(PcFillReturn))) &&
        (pc != LoopPcWidth'(PcOffsetSet) || (instr.act == ActSetLoop && instr.imm == 0)) &&
        (pc != LoopPcWidth'(PcGainSet) || (instr.act == ActSetLoop && instr.imm == 1)) &&
        (pc != LoopPcWidth'(PcSkewSet) || (instr.act == ActSetLoop && instr.imm == 2)) &&
        (pc != LoopPcWidth'(PcOffsetBranch) || instr.target == LoopPcWidth'(PcOffsetFrozen)) &&
        (pc != LoopPcWidth'(PcGainBranch) || instr.target == LoopPcWidth'(PcGainFrozen)) &&
        (pc != LoopPcWidth'(PcSkewBranch) || instr.target == LoopPcWidth'(PcSkewFrozen)) &&
+       (pc != LoopPcWidth'(PcFillDivideEnd) ||
+        (instr.next == NextLane && instr.target == LoopPcWidth'(PcFillDivide))) &&
        (pc != LoopPcWidth'(PcFillRead) || (instr.coef && instr.shadow)) &&
-       (pc != LoopPcWidth'(PcFrozen) || (instr.coef && !instr.shadow)) &&
+       (pc != LoopPcWidth'(PcFillLow) || (instr.alu == AluLess && instr.src == SrcRangeLow)) &&
+       (pc != LoopPcWidth'(PcFillWrite) ||
+        (instr.next == NextLane && instr.target == LoopPcWidth'(PcFillRead))) &&
+       (pc != LoopPcWidth'(PcFillPass) ||
+        (instr.next == NextPass && instr.target == LoopPcWidth'(PcFill))) &&
+       (pc != LoopPcWidth'(PcSettleTotal) ||
+        (instr.src == SrcFillTotal && instr.dst == DstTotal)) &&
+       (pc != LoopPcWidth'(PcSettleRead) || (instr.coef && instr.shadow)) &&
+       (pc != LoopPcWidth'(PcSettleLow) || (instr.alu == AluLess && instr.src == SrcRangeLow)) &&
+       (pc != LoopPcWidth'(PcSettleWrite) ||
+        (instr.dst == DstTotal && instr.next == NextLane &&
+         instr.target == LoopPcWidth'(PcSettleRead))) &&
        (pc != LoopPcWidth'(PcFillReturn) || instr.next == NextReturn) &&
-       (pc != LoopPcWidth'(PcFillPass) || instr.next == NextPass) &&
+       (pc != LoopPcWidth'(PcFrozen) || (instr.coef && !instr.shadow)) &&
        (pc != LoopPcWidth'(PcTestsTail - 1) || instr.next == NextLane) &&
        ((pc == LoopPcWidth'(PcOffsetStepCall) || pc == LoopPcWidth'(PcGainStepCall) ||
          pc == LoopPcWidth'(PcSkewStepCall)) == (instr.next == NextCall &&
@@ -594,7 +596,9 @@ module tic_loop_formal
                     between(pc, PcGainFillCall, PcGainFillReturn) ||
                     pc == LoopPcWidth'(PcSkewStepFirst) ||
                     between(pc, PcSkewFillCall, PcSkewFillReturn) ||
-                    pc == LoopPcWidth'(PcFill) || pc == LoopPcWidth'(PcFillPass) ||
+                    between(pc, PcFill, PcFillDivide - 1) ||
+                    between(pc, PcFillDivideEnd + 1, PcFillStart) ||
+                    between(pc, PcFillPass, PcSettleTotal) ||
                     pc == LoopPcWidth'(PcFillReturn) || pc == LoopPcWidth'(PcFrozenReturn))) ||
       lane == '0)
 
@@ -606,25 +610,54 @@ module tic_loop_formal
   `TIC_LOOP_PROPERTY(LayerProgram, lane_last_at_skew_end,
       !(running && pc == LoopPcWidth'(PcSkewStepEnd)) || lane == LaneIdxWidth'(NumLanes - 1))
 
+  // Second spread pass, and the bank lanes rotated from the first FillStart
+  // of the fill to its FillEnd
+  `TIC_LOOP_PROPERTY(LayerProgram, pass_in_fill,
+      pass == '0 || (pass == 2'd1 && running && between(pc, PcFill, PcFillPass)))
+
+  `TIC_LOOP_PROPERTY(LayerProgram, rotation_in_fill,
+      !running || fill_rotate == visiting)
+
+  // Visiting-order copy
+  function automatic logic copies_agree(
+      input logic [NumLanes-1:0][CoefWidth-1:0] values, input logic [NumLanes-1:0] mask,
+      input logic [NumLanes-1:0][CoefWidth-1:0] visit_values,
+      input logic [NumLanes-1:0] visit_mask, input logic [LaneIdxWidth-1:0] start);
+    logic ok;
+    logic [LaneIdxWidth-1:0] at;
+    ok = 1'b1;
+    for (int k = 0; k < NumLanes; k++) begin
+      at = start + LaneIdxWidth'(k);
+      ok = ok && visit_values[k] == values[at] && visit_mask[k] == mask[at];
+    end
+    return ok;
+  endfunction
+
+  `TIC_LOOP_PROPERTY(LayerProgram, visit_copy,
+      !running || copies_agree(current, written, visit, visit_written, rotation))
+
   // Lanes written in the pass so far
   logic before_steps;
   logic in_step_head;
   logic after_step;
   logic after_pass;
+  logic in_fill_lanes;
 
   assign before_steps = running && (between(pc, PcOffsetBranch, PcOffsetStep - 1) ||
       between(pc, PcGainBranch, PcGainStep - 1) || between(pc, PcSkewBranch, PcSkewStepFirst) ||
       (in_pair && return_pc == LoopPcWidth'(PcSkewMeanCall + 1)));
   assign in_step_head = learning && (between(pc, PcOffsetStep, PcOffsetStepCall) ||
       between(pc, PcGainStep, PcGainStepCall) || between(pc, PcSkewStep, PcSkewStepCall) ||
-      in_step || between(pc, PcFillRead, PcFillWrite));
+      in_step);
   assign after_step = learning && (pc == LoopPcWidth'(PcOffsetStepNext) ||
       pc == LoopPcWidth'(PcGainStepNext) || between(pc, PcSkewStepLast, PcSkewStepEnd) ||
-      (in_pair && return_pc == LoopPcWidth'(PcSkewStepNext)) || marking);
+      (in_pair && return_pc == LoopPcWidth'(PcSkewStepNext)));
   assign after_pass = learning && (pc == LoopPcWidth'(PcOffsetFillCall) ||
       pc == LoopPcWidth'(PcGainFillCall) || pc == LoopPcWidth'(PcSkewFillCall) ||
-      pc == LoopPcWidth'(PcFill) || pc == LoopPcWidth'(PcFillPass) ||
+      between(pc, PcFill, PcFillStart) || between(pc, PcFillPass, PcSettle) ||
       pc == LoopPcWidth'(PcFillReturn));
+  assign in_fill_lanes = learning && (between(pc, PcFillRead, PcFillWrite) ||
+      between(pc, PcSettleTotal, PcSettleWrite));
 
   `TIC_LOOP_PROPERTY(LayerProgram, nothing_written_before_steps,
       !before_steps || (written == '0 && written_sum == '0 && total == '0))
@@ -636,92 +669,87 @@ module tic_loop_formal
 
   `TIC_LOOP_PROPERTY(LayerProgram, written_all, !after_pass || written == AllLanes)
 
-  `TIC_LOOP_PROPERTY(LayerProgram, lanes_done_count,
-      !(learning && in_fill && pc != LoopPcWidth'(PcFill)) ||
-      lanes_done == (pc == LoopPcWidth'(PcFillPass) || pc == LoopPcWidth'(PcFillReturn) ?
-                     5'(NumLanes) : 5'(lane)))
+  `TIC_LOOP_PROPERTY(LayerProgram, written_visited,
+      !in_fill_lanes || written == lanes_visited(lane, rotation))
 
-  // Lanes that take one unit more than m: exactly rest of them
-  `TIC_LOOP_PROPERTY(LayerProgram, rest_lanes,
-      count_of(below_lanes) == 5'(fill_total[MeanShiftBits-1:0]))
-
-  // Range cut at the end of a step
+  // Range cut ahead of every write of a learning loop
   `TIC_LOOP_PROPERTY(LayerProgram, step_cut,
-      !(learning && in_step) ||
-      ((pc != LoopPcWidth'(PcStepLow + 1) || flag == (acc_value < acc_low)) &&
-       (pc != LoopPcWidth'(PcStepLow + 2) || acc_value >= acc_low) &&
-       (pc != LoopPcWidth'(PcStepLow + 3) ||
-        (acc_value >= acc_low && flag == (acc_value > acc_high))) &&
-       (pc != LoopPcWidth'(PcStepWrite) || (acc_value >= acc_low && acc_value <= acc_high))))
+      !(learning && in_step) || cut_holds(pc, PcStepLow, acc_value, flag, acc_low, acc_high))
 
-  // Layer 2: the fill, lane by lane
-  `TIC_LOOP_PROPERTY(LayerFill, fill_lanes,
-      !(learning && in_fill && pc != LoopPcWidth'(PcFill)) ||
-      fill_lanes_ok(written, current, snapshot, fill_total, rotation, low, high,
-                    clamped[loop_sel], in_flight))
-
-  `TIC_LOOP_PROPERTY(LayerFill, fill_lane_steps,
+  `TIC_LOOP_PROPERTY(LayerProgram, fill_cut,
       !(learning && in_fill) ||
-      ((pc != LoopPcWidth'(PcFillLoad) || coef == snapshot[lane]) &&
-       (pc != LoopPcWidth'(PcFillLoad + 1) || acc_value == AccWidth'(signed'(snapshot[lane]))) &&
-       (pc != LoopPcWidth'(PcFillLoad + 2) || acc_value == AccWidth'(expected)) &&
-       (pc != LoopPcWidth'(PcFillLoad + 3) ||
-        (acc_value == AccWidth'(expected) && flag == (expected < low))) &&
-       (pc != LoopPcWidth'(PcFillLoad + 4) || acc_value == AccWidth'(raised)) &&
-       (pc != LoopPcWidth'(PcFillLoad + 5) ||
-        (acc_value == AccWidth'(raised) && flag == (raised > high))) &&
-       (pc != LoopPcWidth'(PcFillWrite) || acc_value == AccWidth'(landed)) &&
-       (pc != LoopPcWidth'(PcFillHigh) || (acc_value == AccWidth'(landed) && flag == (landed > low))) &&
-       (pc != LoopPcWidth'(PcFillTotal) ||
-        (acc_value == AccWidth'(landed) && flag == (landed < high) &&
-         (clamped[loop_sel] || landed > low)))))
+      (cut_holds(pc, PcFillLow, acc_value, flag, acc_low, acc_high) &&
+       cut_holds(pc, PcSettleLow, acc_value, flag, acc_low, acc_high)))
 
+  // Layer 2: the fill lane by lane
+  //
   // Every value a learning loop writes lies in its range, so the bank's
-  // narrower gain and skew fields hold it exactly
+  // narrower gain and skew fields hold it exactly, and every shadow value
+  // the fill reads does too.
   `TIC_LOOP_PROPERTY(LayerFill, learning_write_in_range,
       !(wr_en && learning) || (acc_value >= acc_low && acc_value <= acc_high))
 
-  // Layer 3: harness sums over the lanes written in the pass
-  logic in_pass;
+  `TIC_LOOP_PROPERTY(LayerFill, shadow_in_range,
+      !learning || lanes_in_range(in_fill ? AllLanes : written, current, range_low, range_high))
 
-  assign in_pass = learning && in_fill && pc != LoopPcWidth'(PcFill);
+  `TIC_LOOP_PROPERTY(LayerFill, settle_lane_steps,
+      !(learning && between(pc, PcSettleLoad, PcSettleWrite)) ||
+      ((pc != LoopPcWidth'(PcSettleLoad) || coef == shadow[wr_lane]) &&
+       (pc != LoopPcWidth'(PcSettleLoad + 1) || acc_value == visit_value) &&
+       (pc < LoopPcWidth'(PcSettleLow) || tmp == settle_diff[LoopWordWidth-1:0]) &&
+       (!between(pc, PcSettleLow, PcSettleLow + 1) || acc_value == settle_diff) &&
+       (!between(pc, PcSettleLow + 2, PcSettleLow + 3) || acc_value == settle_raised) &&
+       (pc != LoopPcWidth'(PcSettleWrite) || acc_value == settle_new)))
+
+  // CLAMPED tells whether a lane written in the pass sits at lo or hi
+  `TIC_LOOP_PROPERTY(LayerFill, clamped_of_pass,
+      !(learning && (between(pc, PcFillRead, PcFillPass) ||
+                     (pass != '0 && between(pc, PcFill, PcFillStart)) ||
+                     between(pc, PcSettleTotal, PcFillReturn))) ||
+      clamped[loop_sel] == |(written & lanes_at_limit(current, range_low, range_high)))
+
+  // Layer 3: harness sum over the lanes written in the pass
+  logic fill_returned;
+
+  assign fill_returned = pc == LoopPcWidth'(PcOffsetFillReturn) ||
+      pc == LoopPcWidth'(PcGainFillReturn) || pc == LoopPcWidth'(PcSkewFillReturn);
 
   `TIC_LOOP_PROPERTY(LayerLanes, written_sum_is_shadow,
-      !learning || written_sum == written_shadow_sum)
-
-  `TIC_LOOP_PROPERTY(LayerLanes, base_sum_of_lanes,
-      !in_pass || base_sum == lane_sum_of(written & ~in_flight, snapshot))
-
-  `TIC_LOOP_PROPERTY(LayerLanes, mean_total_of_lanes,
-      !in_pass || mean_total == times(mean, lanes_done))
-
-  `TIC_LOOP_PROPERTY(LayerLanes, below_count_of_lanes,
-      !in_pass || below_count == SumWidth'(count_of(written & ~in_flight & below_lanes)))
+      !(learning && !fill_returned) || written_sum == written_shadow_sum)
 
   // Layer 4: T is the sum of the values written since SetLoop or FillStart,
-  // and without a cut lane a fill pass adds its snapshot values less m and
-  // the extra units
+  // up to the first lane of the settle pass, which starts T at the fill total
+  logic settling;
+
+  assign settling = learning && (between(pc, PcSettleRead, PcFillReturn) || fill_returned);
+
   `TIC_LOOP_PROPERTY(LayerTotal, total_is_written_sum,
-      !(learning && !marking) || total == written_sum)
+      !(learning && !settling) || total == written_sum)
 
-  `TIC_LOOP_PROPERTY(LayerTotal, total_in_flight,
-      !(learning && in_fill && marking) ||
-      total == written_sum - SumWidth'(signed'(acc[CoefWidth-1:0])))
+  // Layer 5: the settle pass. R starts at the sum of the vector and stays
+  // equal to it, and the lanes visited sit at the limit in R's direction, so
+  // R is zero once all sixteen are visited.
+  `TIC_LOOP_PROPERTY(LayerZero, settle_start_total,
+      !(learning && pc == LoopPcWidth'(PcSettleTotal)) || fill_total == visit_sum)
 
-  `TIC_LOOP_PROPERTY(LayerTotal, pass_sum_uncut,
-      !in_pass || clamped[loop_sel] || total == base_sum - mean_total - below_count)
+  `TIC_LOOP_PROPERTY(LayerZero, settle_total,
+      !(learning && between(pc, PcSettleRead, PcFillReturn)) || total == visit_sum)
 
-  // Layer 5: the fill total is the sum of the pass's start values, and the
-  // sixteen shadow values of a learning loop sum to zero when the fill
-  // returns, unless CLAMPED is set
-  `TIC_LOOP_PROPERTY(LayerZero, fill_sum_snapshot, !in_pass || fill_total == snapshot_sum)
+  `TIC_LOOP_PROPERTY(LayerZero, settle_limits,
+      !(learning && between(pc, PcSettleRead, PcFillReturn)) ||
+      limits_follow_rest(visit_written, visit, signed'(total), range_low, range_high))
 
   `TIC_LOOP_PROPERTY(LayerZero, zero_sum_at_return,
-      !(learning && pc == LoopPcWidth'(PcFillReturn) && !clamped[loop_sel]) || shadow_sum == '0)
+      !(learning && pc == LoopPcWidth'(PcFillReturn)) || shadow_sum == '0)
 
   // Triggers reached. The fill covers count only a lane written within the
   // trace, so the start state alone cannot meet them.
+  logic fill_write;
+  logic settle_write;
   logic fill_wrote = 1'b0;
+
+  assign fill_write = wr_en && learning && in_fill;
+  assign settle_write = fill_write && pc == LoopPcWidth'(PcSettleWrite);
 
   always_ff @(posedge clk) begin
     if (fill_write) fill_wrote <= 1'b1;
@@ -732,21 +760,25 @@ module tic_loop_formal
         wr_en && !learn[loop_sel] && wr_kind == probe_kind && wr_lane == probe_lane &&
         probe_value != '0);
     cover property (@(posedge clk) learning && fill_start);
+    cover property (@(posedge clk) fill_write && wr_lane != lane);
   end
 
   if (Layer == LayerFill) begin : g_fill_covers
     cover property (@(posedge clk)
-        fill_write && landed != SumWidth'(signed'(snapshot[lane])) && landed > low &&
-        landed < high);
-    cover property (@(posedge clk) fill_write && (landed == low || landed == high));
+        settle_write && settle_new != visit_value && settle_new > acc_low &&
+        settle_new < acc_high);
+    cover property (@(posedge clk) settle_write && settle_new != settle_diff);
+    cover property (@(posedge clk)
+        fill_write && pc == LoopPcWidth'(PcFillWrite) && acc_value != visit_value);
   end
 
   if (Layer == LayerLanes) begin : g_lanes_covers
-    cover property (@(posedge clk) fill_add && below_lanes[lane] && mean != '0);
+    cover property (@(posedge clk) fill_write && written_sum != '0);
   end
 
   if (Layer == LayerTotal) begin : g_total_covers
-    cover property (@(posedge clk) fill_add && !clamped[loop_sel] && total != '0);
+    cover property (@(posedge clk)
+        fill_wrote && learning && fill_start && pc == LoopPcWidth'(PcSettle) && total != '0);
   end
 
   if (Layer == LayerZero) begin : g_zero_covers
