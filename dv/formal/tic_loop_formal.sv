@@ -421,8 +421,11 @@ module tic_loop_formal
   logic [NumLanes-1:0][CoefWidth-1:0] visit;
   logic [NumLanes-1:0] visit_written;
   logic [LaneIdxWidth-1:0] visit_at;
+  logic [NumLanes-1:0][CoefWidth-1:0] visit_start;
+  logic [SumWidth-1:0] replaced_sum;
   logic [SumWidth-1:0] written_shadow_sum;
   logic [SumWidth-1:0] visit_sum;
+  logic [SumWidth-1:0] start_sum;
   logic [SumWidth-1:0] shadow_sum;
 
   assign current = shadow;
@@ -441,9 +444,18 @@ module tic_loop_formal
     else if (wr_en) visit_written[visit_at] <= 1'b1;
   end
 
+  // Values at the start of the pass, and the sum of the values the pass
+  // has overwritten so far
+  always_ff @(posedge clk) begin
+    if (pass_clear) visit_start <= visit;
+    if (!running || pass_clear) replaced_sum <= '0;
+    else if (wr_en) replaced_sum <= replaced_sum + SumWidth'(signed'(visit[visit_at]));
+  end
+
   assign written_shadow_sum = visiting ? lane_sum_of(visit_written, visit, '0) :
       lane_sum_of(written, current, '0);
   assign visit_sum = lane_sum_of(AllLanes, visit, '0);
+  assign start_sum = lane_sum_of(AllLanes, visit_start, '0);
   assign shadow_sum = lane_sum_of(AllLanes, current, rotation);
 
   // Range cut: Less lo, Load lo, More hi, Load hi, then the write
@@ -471,7 +483,7 @@ module tic_loop_formal
   logic signed [AccWidth-1:0] settle_raised;
   logic signed [AccWidth-1:0] settle_new;
 
-  assign visit_value = AccWidth'(signed'(shadow[wr_lane]));
+  assign visit_value = AccWidth'(signed'(visit[visit_at]));
   assign settle_diff = visit_value - AccWidth'(signed'(total));
   assign settle_raised = settle_diff < acc_low ? acc_low : settle_diff;
   assign settle_new = settle_raised > acc_high ? acc_high : settle_raised;
@@ -636,6 +648,18 @@ module tic_loop_formal
   `TIC_LOOP_PROPERTY(LayerProgram, visit_copy,
       !running || copies_agree(current, written, visit, visit_written, rotation))
 
+  function automatic logic unwritten_kept(
+      input logic [NumLanes-1:0][CoefWidth-1:0] values, input logic [NumLanes-1:0] mask,
+      input logic [NumLanes-1:0][CoefWidth-1:0] start_values);
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k < NumLanes; k++) ok = ok && (mask[k] || values[k] == start_values[k]);
+    return ok;
+  endfunction
+
+  `TIC_LOOP_PROPERTY(LayerProgram, visit_unwritten_kept,
+      !(learning && visiting) || unwritten_kept(visit, visit_written, visit_start))
+
   // Lanes written in the pass so far
   logic before_steps;
   logic in_step_head;
@@ -694,7 +718,7 @@ module tic_loop_formal
 
   `TIC_LOOP_PROPERTY(LayerFill, settle_lane_steps,
       !(learning && between(pc, PcSettleLoad, PcSettleWrite)) ||
-      ((pc != LoopPcWidth'(PcSettleLoad) || coef == shadow[wr_lane]) &&
+      ((pc != LoopPcWidth'(PcSettleLoad) || coef == visit[visit_at]) &&
        (pc != LoopPcWidth'(PcSettleLoad + 1) || acc_value == visit_value) &&
        (pc < LoopPcWidth'(PcSettleLow) || tmp == settle_diff[LoopWordWidth-1:0]) &&
        (!between(pc, PcSettleLow, PcSettleLow + 1) || acc_value == settle_diff) &&
@@ -717,6 +741,9 @@ module tic_loop_formal
   `TIC_LOOP_PROPERTY(LayerLanes, written_sum_is_shadow,
       !(learning && !fill_returned) || written_sum == written_shadow_sum)
 
+  `TIC_LOOP_PROPERTY(LayerLanes, replaced_sum_of_lanes,
+      !(learning && visiting) || replaced_sum == lane_sum_of(visit_written, visit_start, '0))
+
   // Layer 4: T is the sum of the values written since SetLoop or FillStart,
   // up to the first lane of the settle pass, which starts T at the fill total
   logic settling;
@@ -726,14 +753,16 @@ module tic_loop_formal
   `TIC_LOOP_PROPERTY(LayerTotal, total_is_written_sum,
       !(learning && !settling) || total == written_sum)
 
-  // Layer 5: the settle pass. R starts at the sum of the vector and stays
-  // equal to it, and the lanes visited sit at the limit in R's direction, so
-  // R is zero once all sixteen are visited.
+  // Layer 5: the settle pass. R starts at the sum of the vector and moves
+  // with every lane by the change of its value, so it stays equal to the
+  // sum, and the lanes visited sit at the limit in R's direction, so R is
+  // zero once all sixteen are visited.
   `TIC_LOOP_PROPERTY(LayerZero, settle_start_total,
-      !(learning && pc == LoopPcWidth'(PcSettleTotal)) || fill_total == visit_sum)
+      !(learning && between(pc, PcSettleTotal, PcFillReturn)) || fill_total == start_sum)
 
   `TIC_LOOP_PROPERTY(LayerZero, settle_total,
-      !(learning && between(pc, PcSettleRead, PcFillReturn)) || total == visit_sum)
+      !(learning && between(pc, PcSettleRead, PcFillReturn)) ||
+      total == fill_total + written_sum - replaced_sum)
 
   `TIC_LOOP_PROPERTY(LayerZero, settle_limits,
       !(learning && between(pc, PcSettleRead, PcFillReturn)) ||
