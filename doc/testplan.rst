@@ -707,37 +707,39 @@ the whole target took 6 min 14 s with ``JOBS=2``.
      - 2
      - proved
    * - The program reaches the step and fill subroutines only for a loop that
-       learns and the frozen copy only for one that does not, each step pass
-       and each fill pass writes every lane of the loop in work exactly once,
-       and a fill pass starts only after all sixteen
+       learns and the frozen copy only for one that does not, each step,
+       spread and settle pass writes every lane of the loop in work exactly
+       once, the fill passes in the order r, r + 1, ... (mod 16) with r =
+       UPDATE_COUNT mod 16, and a fill pass starts only after all sixteen
      - ``tic_loop`` (``loop``)
      - k-induction
      - 2
      - proved
-   * - Each fill pass gives lane l the value sat(v[l] - m - below(l), lo,
-       hi) from the lane's value at the pass start, every value a learning
-       loop writes lies in its range, and CLAMPED is set when a lane of the
-       pass ends at lo or hi
+   * - Every value a learning loop writes lies in its range and so does every
+       shadow value the fill reads, each lane of the settle pass gets sat(v -
+       R, lo, hi), and CLAMPED tells whether a lane written in the current
+       fill pass sits at lo or hi
      - ``tic_loop`` (``loop_fill``)
      - k-induction
      - 2
      - proved under the sets it assumes
    * - The running sums the harness keeps over the lanes written in a pass
-       equal the shadow values, the start values, the means and the extra
-       units of those lanes
+       equal the sums of their shadow values and of their values at the pass
+       start
      - ``tic_loop`` (``loop_lanes``)
      - k-induction
      - 2
      - proved under the sets it assumes
-   * - T equals the sum of the values written since SetLoop or FillStart,
-       and a fill pass without a cut lane adds to it each lane's start value
-       less m and its extra unit
+   * - T equals the sum of the values written since SetLoop or FillStart, up
+       to the first lane of the settle pass
      - ``tic_loop`` (``loop_total``)
      - k-induction
      - 2
      - proved under the sets it assumes
-   * - When the fill of a learning loop returns, the loop's sixteen shadow
-       values sum to exactly zero unless CLAMPED is set
+   * - In the settle pass R equals the sum of the vector, and every lane
+       visited sits at lo while R is positive and at hi while it is negative,
+       so when the fill of a learning loop returns, the loop's sixteen shadow
+       values sum to exactly zero, clamped or not
      - ``tic_loop`` (``loop_zero``)
      - k-induction
      - 2
@@ -862,10 +864,15 @@ the program works for and whether it learns, the return addresses, the lane
 index and the lanes written so far at each address, the accumulator and flag
 along the range cut of a step and along each lane of a fill pass), and the
 harness also checks that the table still has the expected instructions at
-those addresses. For the fill the harness takes a snapshot of the shadow
-values when a pass starts and keeps running sums over the lanes done: their
-start values, their means m and their extra units, so that every induction
-step only adds one lane.
+those addresses. For the fill the harness keeps a second copy of the shadow
+values and of the lanes written, indexed by the visit k = (l - r) mod 16 and
+proved equal to the first lane by lane, so that the k-th write of a fill pass
+lands at index k of every sum, as in a step pass. Over the lane-indexed copy
+the sums of the fill did not close in 480 s. The harness also keeps the
+values at the start of each pass and the sum of the values each pass has
+overwritten, so that every induction step only adds one lane, and the settle
+pass's R is the fill total plus the values written less the values they
+replaced.
 
 One induction over all invariants did not finish in 20 minutes, while each
 layer alone closes at depth 2 (the clocked assertions are sampled, so this is
@@ -884,17 +891,17 @@ one layer and assumes only layers that other sets prove without it:
      - Program structure, lanes written, frozen write-back
      - nothing but reset
    * - ``loop_fill``
-     - Each lane of a fill pass, write ranges, CLAMPED
+     - Value ranges, each lane of the settle pass, CLAMPED
      - ``loop``
    * - ``loop_lanes``
      - Harness sums over the lanes written
      - ``loop``
    * - ``loop_total``
-     - T and the sum of a pass without a cut lane
-     - ``loop``, ``loop_fill``
+     - T of the step and spread passes
+     - ``loop``
    * - ``loop_zero``
-     - Fill total and the zero-sum result
-     - ``loop``, ``loop_lanes``, ``loop_total``
+     - R of the settle pass and the zero-sum result
+     - ``loop``, ``loop_fill``, ``loop_lanes``, ``loop_total``
 
 The inputs of the engine are free: statistics, products, lane sums, counts,
 configuration, control, ``rd_grant`` and ``commit_take``. The only
@@ -923,8 +930,9 @@ lies more than 1,000 cycles into an update. They assume every layer and start
 from any state that meets them, which the proofs show includes every
 reachable state. The covers are a fill returning after a non-zero correction
 and one returning with CLAMPED set, both after a lane written within the
-trace, lanes moved inside the range and cut at it, and a frozen loop writing
-back a non-zero probed value. These traces are at most six cycles long and
+trace, settle lanes moved inside the range and cut at it, a spread lane
+moved, a fill write to a rotated lane and a frozen loop writing back a
+non-zero probed value. These traces are at most eight cycles long and
 show the triggers reachable from such states, not a whole update from reset.
 
 Coverage

@@ -10,7 +10,7 @@
 //
 //   loop        1  program structure, lanes of a pass, frozen write-back
 //   loop_fill   2  values in range, settle lane steps, CLAMPED   assumes 1
-//   loop_lanes  3  harness sum over the lanes written            assumes 1
+//   loop_lanes  3  harness sums over the lanes written           assumes 1
 //   loop_total  4  T of the step and spread passes               assumes 1
 //   loop_zero   5  settle pass and zero-sum result               assumes 1 to 4
 //

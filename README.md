@@ -324,7 +324,7 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | During pull-in the skew errors carry a ramp of up to about 6 skew LSB per update. | When lane powers differ by more than about 3 % the deviation shift d is 1 or more, and the floors of dp and dr, the same on every lane, add the same term to every pair statistic. Converged sets have d = 0, and the ramp moved no image figure of the study (review case N3). |
 | DC_SHIFT values above 10 are reserved. | The 15-bit mantissas resolve SP - SR only to about 2^-14 of SP, so a larger shift no longer guarantees a usable skew normaliser. The arithmetic stays bit-exactly specified, and the unit bench draws DC_SHIFT up to 24 against the model. |
 | More than six snapshot walks inside one slot of an update delay the later phases and the commit, which the C++ model does not follow. | The tests phase has 325 cycles to spare and every walk holds the bank port for 48 (*Pecos-TIADC interface specification*, Loop update timing). No test starts that many walks in one update. |
-| The loop engine's proofs end where the fill returns, so the zero-sum of the committed vector and the rule that the engine writes the shadow bank only in TRACK are checked in simulation only. The cover traces of the five loop sets start from states that meet the proved invariants, not from reset. | The frozen write-back (which the set `frozen` assumes at the bank) and the zero-sum fill are proved by induction in sets `loop` to `loop_zero`, five layers that each assume only layers proved without them, because one induction over all invariants did not finish in 20 minutes. The fill lies more than 1,000 cycles into an update, beyond a cover trace from reset. The bound checkers assert the commit sums and the TRACK rule in every test. |
+| The loop engine's proofs end where the fill returns, so the zero-sum of the committed vector and the rule that the engine writes the shadow bank only in TRACK are checked in simulation only. The cover traces of the five loop sets start from states that meet the proved invariants, not from reset. | The frozen write-back (which the set `frozen` assumes at the bank) and the zero-sum fill of every learning loop, clamped or not, are proved by induction in sets `loop` to `loop_zero`, five layers that each assume only layers proved without them, because one induction over all invariants did not finish in 20 minutes. The fill lies more than 1,000 cycles into an update, beyond a cover trace from reset. The bound checkers assert the commit sums and the TRACK rule in every test. |
 | The lane-mean assertion on committed gains and skews covers only loops that learned without a clamped lane. | After a clamp that follows the zero-sum step the lane mean may legitimately leave ±16 LSB, as the calibration algorithm allows. |
 | The area savings depend on the flow keeping the arithmetic leaf modules. | The kept full-adder, majority, compressor, Booth row and tree modules are mapped one by one; flattened, the flow's final mapping would rebuild the chains as fast adders. |
 | `make synth TOP=<unit>` and `make pnr TOP=<unit>` take a unit with interface ports only through its wrapper (`TOP=tic_<unit>_layout`). | slang refuses a top module with interface ports. Unit counts come from the `KEEP_UNITS=1` run of `tic_top`. |
