@@ -876,8 +876,8 @@ replaced.
 
 One induction over all invariants did not finish in 20 minutes, while each
 layer alone closes at depth 2 (the clocked assertions are sampled, so this is
-a one-step induction) within about a minute. In ``make formal`` the five
-proofs took 7 to 58 s and their covers 16 to 180 s. Each set therefore proves
+a one-step induction) within about 80 s. In ``make formal`` the five proofs
+took 5 to 76 s and their covers 10 to 32 s. Each set therefore proves
 one layer and assumes only layers that other sets prove without it:
 
 .. list-table::
