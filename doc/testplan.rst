@@ -299,6 +299,12 @@ their reset configuration in these tests.
        range, and every loop that learned shows CLAMPED exactly when a lane
        sits at lo or hi and has a committed vector summing to zero, so its
        lane mean is within 16 LSB
+   * - ``loop_clamp_settle``
+     - As ``loop_clamp_mean`` with gains of lanes 0 to 3 at -2047, lanes 4
+       and 5 at -1448 and lanes 6 to 15 at 2047 (lane sum 9386). Lanes clamp
+       on their shares in both spread passes, so the settle pass carries 362
+       to 366 LSB, whatever lane the visiting order starts from
+       (``zero_sum_settle_carried``)
    * - ``loop_mode_pending``
      - MODE_REQ to FREEZE, BYPASS or FOREGROUND written during the update or
        in the commit window (held to a+5): the mode in force stays TRACK

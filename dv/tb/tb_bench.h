@@ -78,6 +78,7 @@ void test_loop_soft_reset(Bench& bench);
 void test_loop_soft_reset_commit(Bench& bench);
 void test_loop_common_offset(Bench& bench);
 void test_loop_clamp_mean(Bench& bench);
+void test_loop_clamp_settle(Bench& bench);
 void test_monitor_last_step(Bench& bench);
 void test_loop_mode_pending(Bench& bench);
 void test_loop_clip(Bench& bench);

@@ -40,6 +40,7 @@ const std::vector<TestEntry>& test_table() {
       {"loop_soft_reset_commit", test_loop_soft_reset_commit},
       {"loop_common_offset", test_loop_common_offset},
       {"loop_clamp_mean", test_loop_clamp_mean},
+      {"loop_clamp_settle", test_loop_clamp_settle},
       {"monitor_last_step", test_monitor_last_step},
       {"loop_mode_pending", test_loop_mode_pending},
       {"loop_clip", test_loop_clip},

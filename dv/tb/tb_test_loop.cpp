@@ -621,13 +621,11 @@ void check_clamp_update(Bench& bench, const std::string& what) {
   if (!faults.empty()) fail(at(bench.env) + what + ":" + faults);
 }
 
-}  // namespace
-
-// Gains loaded at both range limits with a lane mean of about 255 LSB. With
-// GAIN_STEP_MAX at 0 every gain step is zero, so the zero-sum fill alone must
-// take the mean out although seven lanes cannot move down. SPREAD_SHIFT 0
-// keeps the spread test from freezing the gain loop on such a mismatch.
-void test_loop_clamp_mean(Bench& bench) {
+// Gains loaded at or next to the range limits, with GAIN_STEP_MAX at 0 so
+// that every gain step is zero and the zero-sum fill alone must take the
+// lane mean out. SPREAD_SHIFT 0 keeps the spread test from freezing the gain
+// loop on such a mismatch.
+void run_clamp_case(Bench& bench, const char* name, const std::array<int32_t, tic::kLanes>& gains) {
   Env& env = bench.env;
   LoopRun run(bench);
   run.source.frequency = clamp_tone(env);
@@ -635,14 +633,14 @@ void test_loop_clamp_mean(Bench& bench) {
   tic::CoefSet loaded;
   for (int lane = 0; lane < tic::kLanes; ++lane) {
     set_coef(loaded, tic::kOffset, lane, static_cast<int32_t>(env.uniform_signed(-100, 100)));
-    set_coef(loaded, tic::kGain, lane, lane < 7 ? -2048 : 2047);
+    set_coef(loaded, tic::kGain, lane, gains[lane]);
     set_coef(loaded, tic::kSkew, lane, static_cast<int32_t>(env.uniform_signed(-100, 100)));
   }
   bench.host.write(TIC_REG_GAIN_STEP_MAX, 0);
   bench.host.write(TIC_REG_FREEZE_CFG, TIC_RESET_FREEZE_CFG & ~(0x1Fu << TIC_FREEZE_SPREAD_SHIFT_LSB));
   run.start(loaded);
-  std::printf("loop_clamp_mean: tone at %.5f fs, gain lane sum %lld loaded\n",
-              run.source.frequency, static_cast<long long>(lane_sum(loaded, tic::kGain)));
+  std::printf("%s: tone at %.5f fs, gain lane sum %lld loaded\n", name, run.source.frequency,
+              static_cast<long long>(lane_sum(loaded, tic::kGain)));
 
   for (int i = 1; i <= 2; ++i) {
     const std::string what = "update " + std::to_string(i);
@@ -651,7 +649,25 @@ void test_loop_clamp_mean(Bench& bench) {
     check_clamp_update(bench, what);
     run.check_update(what);
   }
-  run.report("loop_clamp_mean");
+  run.report(name);
+}
+
+}  // namespace
+
+// Seven lanes at -2048, which cannot move down, and nine at 2047
+void test_loop_clamp_mean(Bench& bench) {
+  std::array<int32_t, tic::kLanes> gains{};
+  for (int lane = 0; lane < tic::kLanes; ++lane) gains[lane] = lane < 7 ? -2048 : 2047;
+  run_clamp_case(bench, "loop_clamp_mean", gains);
+}
+
+// Four lanes one above -2048 and two at -1448 clamp on their shares in both
+// spread passes (T = 9386), so the settle pass carries the last 362 to 366
+// LSB, whatever lane the visiting order starts from
+void test_loop_clamp_settle(Bench& bench) {
+  std::array<int32_t, tic::kLanes> gains{};
+  for (int lane = 0; lane < tic::kLanes; ++lane) gains[lane] = lane < 4 ? -2047 : lane < 6 ? -1448 : 2047;
+  run_clamp_case(bench, "loop_clamp_settle", gains);
 }
 
 }  // namespace tb
