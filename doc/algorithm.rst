@@ -672,9 +672,9 @@ per lane and update, and the common offset reaches its clamp within seconds
 (see *Corner cases*). The remainder goes to the first ``rest`` free lanes
 from lane r, which moves on by one every update. With a fixed start the same
 low lanes would take it in nearly every update and keep a standing pattern on
-lanes 0 and 15. When all sixteen lanes are free and T >= 0, a spread pass is
-exactly ``m = T >>> 4`` subtracted from every lane with ``rest = T mod 16``
-lanes from r taking one more.
+lanes 0 and 15. When all sixteen lanes are free, T >= 0 and no lane clamps
+on its share, a spread pass is exactly ``m = T >>> 4`` subtracted from every
+lane with ``rest = T mod 16`` lanes from r taking one more.
 
 A lane outside the free set already sits at the limit it would be pushed
 past, so the saturation leaves it unchanged and it needs no test of its own.
@@ -684,10 +684,14 @@ T > 0 with c lanes at lo the others must hold more than ``c |lo|``, and
 ``c hi < (16 - c) |lo|`` allows c <= 8 for offsets and gains and c <= 7 for
 skews. So n >= 8 and q < 2^13.
 
-The spread passes only decide how the correction is shared. With no lane at a
-limit the first pass already leaves T = 0, and the later passes change
+The spread passes only decide how the correction is shared. When no lane
+clamps on its share the first pass leaves T = 0, and the later passes change
 nothing. A free lane can still clamp on its share, and the settle pass
-carries what such clamps left. It always ends with R = 0, because a vector
+carries what such clamps left. It puts that rest on the first lanes from r
+that can take it, so after clamps in both spread passes one lane can take a
+few hundred LSB more than its neighbours (up to about 630 for offsets, 430
+for gains and 320 for skews in vectors one step from a zero sum). The next
+update's steps work that pattern off like any other error. It always ends with R = 0, because a vector
 within ``lo..hi`` that sums to zero exists (lo < 0 < hi). Whenever R is
 still non-zero after a lane, every lane visited so far sits at the limit in
 R's direction, and by induction a non-zero R after lane 15 would put all

@@ -611,9 +611,11 @@ by a test, not by the review.
        and what happens beyond (a later phase starts late, fields are still
        read in their named cycles, the commit waits for the program's end),
        and the other figures are updated. The bound checker asserts that
-       every shadow write of a loop falls inside that loop's slot.
+       a loop's shadow writes follow its step read and keep loop order, and
+       that they fall inside the loop's slot in an update without walks.
      - Loop unit bench line with several snapshot walks in one update;
-       ``snapshot_*`` tests
+       ``snapshot_*`` tests; ``loop_walks`` (walks through every phase, the
+       commit past n_last + 8192)
    * - N5
      - The concentration test's X, the mean square of the difference of
        lanes 0 and 1, is a small difference of large lane powers. A tone on
@@ -624,3 +626,61 @@ by a test, not by the review.
      - X is read with three more bits than the class mantissas
        (``ex = max(0, e - 3)``), which still fits 20 bits.
      - ``loop_freeze +case=fs32``; model self-test case
+
+Zero-sum fill with clamped lanes
+--------------------------------
+
+A directed test found that the three mean-subtraction passes of the first
+fill left the lane mean beyond 16 LSB when lanes sat at a limit, and the
+fill was redesigned as two spread passes over the free lanes and a settle
+pass (*Pecos-TIADC calibration algorithm*, Steps and commit). A reviewer who
+had no part in it got the algorithm section and the invariants, and ran
+800,000 vectors of all three ranges at every start lane, random, at and next
+to the limits and one step from a zero sum, against every claim of the
+section. The zero sum, the bound n >= 8 and the ranges held in every case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Z1
+     - Gains of lanes 0 to 6 at -2048 and 7 to 15 at 2047, GAIN_STEP_MAX 0,
+       SPREAD_SHIFT 0, a tone, TRACK. Lanes 0 to 6 take nothing from the
+       mean subtraction, so each of the three passes removes 9/16 of the
+       rest, and the first learned update commits gains summing to +343
+       (lane mean +21.4 LSB). The checks of the invariant were switched off
+       by CLAMPED in exactly these updates.
+     - high
+     - Two spread passes share |T| over the n lanes that can still move,
+       with q = floor(|T| / n) from a division in the ALU, and a settle pass
+       carries what clamps left lane by lane, so every learned vector sums
+       to exactly zero. The CLAMPED exemption is gone from the bound
+       checkers and from the formal property.
+     - ``loop_clamp_mean`` (the case, four seeds); ``loop_clamp_settle``
+       (a rest of 362 to 366 LSB for the settle pass);
+       ``loop_unit_clamp_mean``; model self-test; ``make formal`` set
+       ``loop_zero`` (``zero_sum_at_return`` for every learning loop)
+   * - Z2
+     - Offsets ``[-4095]*3 + [-3412]*4 + [4095]*9`` at r = 0: every lane is
+       free and T = 10,922, but lanes 0 to 2 clamp on their share of 683,
+       so the first pass leaves 2,046 although the section said a pass with
+       all lanes free is exactly the mean subtraction and leaves T = 0.
+     - low
+     - The two sentences now hold only when no lane clamps on its share.
+     - Documentation
+   * - Z3
+     - Offsets ``[-4096]*7 + [3192] + [3185]*8`` stepped by
+       ``[1]*3 + [684]*4 + [1024]*9``: lane 7 takes the whole rest of 628
+       LSB in the settle pass, a total correction 1.75 times that of lanes
+       8 to 15. The worst found for gains is 432 and for skews 320 LSB.
+     - low
+     - Accepted and stated in the algorithm document. The sum stays exactly
+       zero, the pattern needs clamps in both spread passes, which only
+       range-edge sets give, and the next update's steps work it off. A
+       third spread pass would shrink it at 188 cycles per loop.
+     - Model self-test (settle pass case); listed in the known issues

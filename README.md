@@ -141,7 +141,7 @@ otherwise.
 | Statistics of every accumulation bit-exact, W = 12 to 16, with receive gaps, AGC steps, valid drops, clipping bursts and resets | 0 mismatches | | `make test` (`stats_*`, `tic_stats` unit lines) |
 | Every committed coefficient and health field bit-exact over TRACK updates, top level | 0 mismatches | | `make test` (`loop_*`) |
 | Every update of the loop engine alone bit-exact in every cycle: random and extreme statistics, every freeze reason, the concentration test next to its threshold, 255 learned updates, snapshot waits and soft resets | 0 mismatches | | `make test` (`loop_unit_*` lines) |
-| Committed vector of every learning loop sums to zero, also with lanes at their limits (host-loaded gains at -2048 and +2047, range-edge unit vectors) | 0 violations of the bound checkers' lane-mean and zero-sum assertions | lane mean within 16 LSB | `make test` (`loop_clamp_mean`, `loop_unit_clamp_mean`, every loop line) |
+| Committed vector of every learning loop sums to zero, also with lanes at their limits (host-loaded gains at -2048 and +2047, range-edge unit vectors) | 0 violations of the bound checkers' lane-mean and zero-sum assertions | lane mean within 16 LSB | `make test` (`loop_clamp_mean`, `loop_clamp_settle`, `loop_unit_clamp_mean`, every loop line) |
 | Update length and commit cycle | commit in n_last + 8192, checked at the exact cycle | under about 8,000 cycles of update | `make test` (`loop_commit_cycle`, `loop_unit_*`) |
 | Monitors, starvation counter, interrupt and health fields against the model, including a power cycle through SNAPSHOT and RESTORE | 0 mismatches | | `make test` (`monitor_*`, `starve`, `irq_same_cycle`, `power_cycle`) |
 | Convergence on the RTL from range-edge mismatch, image spurs after 40 updates by FFT, -1 dBFS tones 0.02 to 0.40 fs (mismatch seed 7) | -79.9 (5·fs/32) to -53.3 dBFS (0.25 fs + 0.6 %); the tones near 3·fs/32 and 5·fs/32 meet the target, eight tones miss it | -72 dBFS | `make sweep` (the eight listed) |
@@ -150,19 +150,19 @@ otherwise.
 | Measured spurs against first-order theory from the residual mismatch | 19 of 19 cases agree | 10 % + -106 dBFS | `make sweep` |
 | Corner cases on the RTL: tone on 3·fs/16, at 0.49 fs, 0.5 ps skew step, receive gaps with AGC steps, clipping bursts, power cycle | freezes, exact holds and restore as specified | | `make sweep`; `make test` runs t0.13 and clip |
 | Tone 101 kHz above fs/16 | offset loop frozen, skew residual -7.4 dB | 20 dB (the case's own check) | `make sweep` (listed) |
-| Line and branch coverage of the RTL over the test lists | 100.0 % of 1,931 lines and 100.0 % of 800 branches, every cover point hit | 90 % | `make coverage` |
+| Line and branch coverage of the RTL over the test lists | 100.0 % of 2,034 lines and 100.0 % of 841 branches, every cover point hit | 90 % | `make coverage` |
 | Image spurs with ideal coefficients, -1 dBFS tones 0.02 to 0.40 fs | -104.0 to -87.2 dBFS | path share -82, target -72 dBFS | `make test` (oracle) |
 | Offset spurs with ideal coefficients, tones | -107.2 to -105.6 dBFS | path share -95, target -85 dBFS | `make test` (oracle) |
 | Image and offset spurs with ideal coefficients, -6 dBFS noise | -101.4 and -106.6 dBFS (residual fit) | -82 and -95 dBFS | `make test` (oracle) |
 | Image spurs with every lane at the range edge, ideal coefficients | -82.4 (alternating, 0.38 fs), -81.4 (alternating, 0.40 fs), -78.7 dBFS (pairs, 0.40 fs) | path share -82 dBFS | `make test` (oracle, two listed known issues) |
-| Formal proofs: bank commit and active copy, frozen coefficients at the bank, APB completer, register writes and holds, interrupt registers, bounded APB wait, sequencer mode changes and exclusions, capture schedule, the loop engine's frozen write-back and zero-sum fill | 12 of 12 property sets proved (k-induction at depth 2 to 6, or pdr; each of the five loop engine sets assumes only layers that other sets prove), every cover reached (the loop engine's from states that meet its invariants) | | `make formal` |
-| Planted faults | 49 rows: 45 killed (M83 and M87 on the loop unit bench), 3 proved equivalent by miters that the runner runs (M43, M62, M65), 1 waived as equivalent (M13), no survivor | at most 2 waived | `make mutants` |
+| Formal proofs: bank commit and active copy, frozen coefficients at the bank, APB completer, register writes and holds, interrupt registers, bounded APB wait, sequencer mode changes and exclusions, capture schedule, the loop engine's frozen write-back and zero-sum fill, clamped lanes included | 12 of 12 property sets proved (k-induction at depth 2 to 6, or pdr; each of the five loop engine sets assumes only layers that other sets prove), every cover reached (the loop engine's from states that meet its invariants) | | `make formal` |
+| Planted faults | 48 rows: 44 killed (M83 and M87 on the loop unit bench), 3 proved equivalent by miters that the runner runs (M43, M62, M65), 1 waived as equivalent (M13), no survivor | at most 2 waived | `make mutants` |
 | Cells, whole block | 45,811, only the arithmetic bit cells, rows and trees kept | under 40,000 | `make synth` |
 | Worst setup slack at the slow corner | +270.0 ps (+335.5 ps register to register) | 0 | `make synth` |
 | Cells, correction path and bank | 23,852 (lane 6,368, differentiator 9,760, skew product 7,152, input 572) and 4,171, together 28,023 | 30,000 together | `make synth KEEP_UNITS=1` |
 | Cells, calibration side, sequencer and registers | 18,760 (capture 1,183, qualifier 1,258, lane sums 2,347, statistics 2,563, loop engine with its monitor 9,108, sequencer 483, registers 1,818), each unit kept whole with its outputs buffered | under 10,000 | `make synth KEEP_UNITS=1` |
 | Cells of the calibration units against the plan's lines | capture 1,183 (700), qualifier 1,258 (800), lane sums 2,347 (1,800), statistics 2,563 (2,000), loop engine with monitor 9,108 (2,500), sequencer 483 (500), registers 1,818 (1,200) | the plan's lines | `make synth KEEP_UNITS=1` |
-| Layout, unit by unit | The lane, differentiator, skew product, input stage and sequencer units meet sign-off. The coefficient bank and the lane sums were stopped in detailed routing, and the other units are not laid out (table below). | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr TOP=<unit>` (table below) |
+| Layout, unit by unit | Every unit laid out meets sign-off but the statistics engine, which misses setup at WC by 199.8 ps on a path through it from port to port. The loop engine is not laid out (table below). | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | `make pnr TOP=<unit>` (table below) |
 | Calibration study, old against new update arithmetic, 40 updates, ten tones and noise, with the study's earlier timing (accumulations 520 words apart, skews within ±2048, every step limited to STEP_MAX alone) and the earlier three-pass zero-sum fill | image within +0.4 dB in every case; offset up to 3.7 dB worse in five tones (listed) | no case more than 1 dB worse | `make study STUDY_OPTIONS="--arith both"` |
 | Calibration study, image spurs after 40 updates (mean of 31 to 40), tones, full-width arithmetic, earlier timing and fill | -74.0 to -55.6 dBFS | -72 dBFS | `make study` |
 | Calibration study, offset spurs after 40 updates, tones, full-width arithmetic, earlier timing and fill | -95.4 to -102.0 dBFS | -85 dBFS | `make study` |
@@ -187,34 +187,34 @@ list when `TOP` names it. Sign-off asks for every net routed, no router DRC
 violation and no negative setup or hold slack at WC and BC. Cells are
 standard cells without tap and fill cells.
 
-| Run | Cells | Core area | Utilisation | Setup WC | Hold BC | Power WC | DRC | Antenna | Unrouted |
-|---|---|---|---|---|---|---|---|---|---|
-| `make pnr TOP=tic_lane` (one of 16) | 454 | 131.0 µm² | 51.3 % | +487.7 ps | +38.7 ps | 0.172 mW | 0 | 0 | 0 |
-| `make pnr TOP=tic_skew_diff` (one of 16) | 754 | 207.9 µm² | 52.6 % | +691.0 ps | +37.8 ps | 0.771 mW | 0 | 0 | 0 |
-| `make pnr TOP=tic_skew_mac` (one of 16) | 492 | 154.9 µm² | 48.9 % | +445.7 ps | +38.2 ps | 0.184 mW | 0 | 0 | 0 |
-| `make pnr TOP=tic_input` | 955 | 230.2 µm² | 60.8 % | +1,409.7 ps | +22.2 ps | 0.138 mW | 0 | 0 | 0 |
-| `make pnr TOP=tic_seq_layout` | 675 | 168.7 µm² | 56.0 % | +532.1 ps | +0.3 ps | 0.447 mW | 0 | 0 | 0 |
-| `make pnr TOP=tic_coef_bank_layout`, stopped in detailed routing | 4,838 after clock tree synthesis | 1,581.7 µm² | 51.8 % | +123.1 ps after global routing, worst of both corners | +25.2 ps after global routing, worst of both corners | 1.57 mW, flow's estimate after global routing | 2,235 at 80 % of the first pass | 0 after global routing | not finished |
-| `make pnr TOP=tic_lane_sums_layout`, stopped in detailed routing | 3,294 after clock tree synthesis | 965.8 µm² | 55.1 % | +810.4 ps after global routing, worst of both corners | +32.1 ps after global routing, worst of both corners | 0.92 mW, flow's estimate after global routing | 60 at 70 % of the third pass | 0 after global routing | not finished |
+| Run | Cells | Core area | Utilisation | Setup WC | Hold BC | Setup BC | Hold WC | Power WC | DRC | Antenna | Unrouted |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `make pnr TOP=tic_lane` (one of 16) | 454 | 131.0 µm² | 51.3 % | +485.6 ps | +42.2 ps | +1,168.7 ps | +110.4 ps | 0.174 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_skew_diff` (one of 16) | 754 | 207.9 µm² | 52.6 % | +684.0 ps | +41.3 ps | +1,257.0 ps | +108.2 ps | 0.773 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_skew_mac` (one of 16) | 492 | 154.9 µm² | 48.9 % | +439.5 ps | +41.7 ps | +1,149.0 ps | +72.3 ps | 0.185 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_input` | 955 | 230.2 µm² | 61.1 % | +1,404.7 ps | +25.5 ps | +1,610.4 ps | +30.4 ps | 0.145 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_coef_bank_layout` | 4,843 | 1,581.7 µm² | 51.8 % | +66.8 ps | +19.7 ps | +487.8 ps | +35.6 ps | 0.959 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_seq_layout` | 674 | 168.7 µm² | 55.7 % | +516.7 ps | +6.3 ps | +712.0 ps | +12.5 ps | 0.448 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_lane_sums_layout` | 3,291 | 965.8 µm² | 55.0 % | +848.4 ps | +23.3 ps | +1,343.4 ps | +33.7 ps | 0.540 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_qualifier_layout` | 1,844 | 541.7 µm² | 55.2 % | +665.8 ps | +15.4 ps | +1,276.5 ps | +12.3 ps | 0.290 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_capture_layout` | 1,439 | 479.5 µm² | 51.5 % | +605.6 ps | +16.2 ps | +1,231.5 ps | +11.0 ps | 0.101 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_regs_layout` | 2,398 | 633.2 µm² | 55.4 % | +271.7 ps | +27.5 ps | +592.0 ps | +40.6 ps | 0.329 mW | 0 | 0 | 0 |
+| `make pnr TOP=tic_stats_layout` | 3,409 and 2 RAM macros | 987.7 µm² | 54.0 % | -199.8 ps | +2.1 ps | +377.1 ps | +41.9 ps | 3.493 mW | 0 | 0 | 0 |
 
-Each row is one run on this release. The input stage and sequencer ran on
-the final tree, the others before the loop engine's clock gates and the
-single Booth row instance of the lane and skew product units (which left
-their `make synth` counts unchanged). The rows of the finished runs give the
-figures that `syn/pnr_report.py` printed. The three correction-path units,
-the input stage and the sequencer meet sign-off, setup at BC and hold at WC
-included, the sequencer's hold by only +0.3 ps at both corners. Sixteen
-of each correction-path unit, with the input stage and the stage registers
-of `tic_datapath`, make up the correction path, which is not laid out
-whole. The coefficient bank and the
-lane sums were stopped in detailed routing on two cores of the loaded
-machine, to close the release. The bank had run 30 minutes and stood at 80 %
-of the first pass, and the lane sums 42 minutes, at 70 % of the third pass
-with 60 violations. Their rows give the flow's own figures after global
-routing, which the report script does not read. Both had met timing through
-global routing with no overflow. The qualifier, capture unit, register
-block, statistics engine and loop engine have their wrappers but no layout
-yet.
+Each row is one run on this release with the SDC's input driver and output
+load, and gives the figures that `syn/pnr_report.py` printed. Every unit in
+the table but the statistics engine meets sign-off at both corners. Sixteen of each correction-path
+unit, with the input stage and the stage registers of `tic_datapath`, make
+up the correction path, which is not laid out whole. The statistics
+engine misses setup at WC alone, on a path that crosses it from the port
+`stat_rd_index` through the statistics window's read select and the lane-sum
+carry adder to the port `stat_rd_rdata`. In the block both ends lie inside
+the register block, which takes the index from `paddr` and captures the
+data in its PRDATA register, a path with +270.0 ps at WC in `make synth`.
+Laid out alone, each of the two ports keeps a third of the period for the
+world outside, which leaves 978 ps for the path. The loop engine
+has not been laid out. The coefficient bank took 93 minutes, most of it in detailed routing, on three
+cores of a machine shared with the other runs.
 
 Two settings came with the unit runs, and both apply to the block as well.
 A unit has no input register of the block, so its port delays count from the
@@ -234,8 +234,7 @@ after 58 minutes in its first pass, with 7,827 violations at 90 %).
 
 `make gls` runs the synthesized `tic_top` in Icarus from an unknown state
 through reset, four register accesses and 400 words of the correction path
-with valid drops. It passed on this release, with the loop engine's clock
-gates.
+with valid drops. It passed on this release.
 
 ### Convergence sweep
 
@@ -332,6 +331,7 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | The statistics-side units and the register block are over their lines of the area plan: capture 1,183 against 700, qualifier 1,258 against 800, lane sums 2,347 against 1,800, statistics 2,563 against 2,000, registers 1,818 against 1,200. | `make synth KEEP_UNITS=1`, each count with the buffers on the kept unit's outputs. *Pecos-TIADC design description*, Area of the statistics side, counts what each function costs at the minimum: about 1,950 for the lane sums, 800 for the capture, 1,000 for the qualifier, 1,600 for the statistics engine and 1,170 for the registers. No feature was dropped. |
 | Two oracle cases exceed the correction path's own -82 dBFS image share: every lane at ±1 ps in ++-- pairs at 0.40 fs gives -78.7 dBFS and alternating at 0.40 fs -81.4 dBFS, with ideal coefficients. | The differentiator works on the skewed stream, which leaves a second-order term, and its flatness error peaks at the band edge. Both stay under the -72 dBFS target. Listed in `dv/tests/known_issues.txt`. |
 | A legal period-4 pattern of gains, skews and ±31 LSB offsets leaves a -94.9 dBFS offset spur at fs/2 with host-loaded ideal coefficients, against the path's -95 dBFS share. | `make test` (oracle case `period4_offsets`, listed). The truncated gain rows lose 0 to 2.2 units of 2^-6 LSB depending on the lane's Booth digits, and the rounding of dr adds a bias that follows the lane's skew. The offset loop absorbs both in TRACK. |
+| After clamps in both spread passes of the zero-sum fill, the settle pass puts the rest on the first lanes from r that can take it: one lane can take a few hundred LSB more than its neighbours (628 for offsets, 432 for gains, 320 for skews at worst in a review's search). | Review case Z3. The committed vector still sums to exactly zero, the pattern needs lanes clamping in both spread passes, which only range-edge sets give, and the next update's steps work it off. A third spread pass would shrink it at 188 cycles per loop. |
 | During pull-in the skew errors carry a ramp of up to about 6 skew LSB per update. | When lane powers differ by more than about 3 % the deviation shift d is 1 or more, and the floors of dp and dr, the same on every lane, add the same term to every pair statistic. Converged sets have d = 0, and the ramp moved no image figure of the study (review case N3). |
 | DC_SHIFT values above 10 are reserved. | The 15-bit mantissas resolve SP - SR only to about 2^-14 of SP, so a larger shift no longer guarantees a usable skew normaliser. The arithmetic stays bit-exactly specified, and the unit bench draws DC_SHIFT up to 24 against the model. |
 | With more than six snapshot walks in one slot of an update the harness takes the commit cycle from the design, and checks it only against bounds: from n_last + 8192 to n_last + 8192 plus 48 cycles per walk, and outside the lock. | The C++ model does not time the loop program's phases, so it cannot say when the last phase ends (*Pecos-TIADC interface specification*, Loop update timing). The committed values, the HEALTH fields and every port after the commit are compared with the model as usual (`loop_walks`). |
@@ -341,5 +341,5 @@ residual fit (*Pecos-TIADC calibration algorithm*, Study).
 | `$isunknown` checks in the bound checkers cannot fire in Verilator. | Verilator models two states. Unknown values are covered by the random initial state of every test instead. |
 | The capture spacing is proved at the unit's ports only with every word qualified. | The candidates have no port; the schedule never depends on the word flags, and the checker's `candidate_spacing` checks every candidate in every test. |
 | The bounded-wait proof of the register block assumes that the bank's read port is free at least once every 64 cycles. | The interface specification bounds each user of the port (a CRC walk holds it for 48 cycles, the loop engine never in two consecutive cycles), but no proof covers the users together, so the assumption is not discharged formally. The bound checker's twin of the property runs in every test. |
-| The release has routed sign-off figures for only part of the block: the lane, differentiator, skew product, input stage and sequencer units. The layouts of the coefficient bank and the lane sums did not finish, the qualifier, capture unit, register block, statistics engine and loop engine have not been laid out, and the correction path's stage registers outside the lane units have no layout of their own. | `make pnr TOP=<unit>`, one unit at a time on two cores of a loaded machine. Detailed routing took most of the time: the coefficient bank (4,838 cells, 638 ports) stood at 80 % of its first pass with 2,235 violations after 30 minutes, and the lane sums (3,294 cells, 761 ports) had 60 violations at 70 % of its third pass after 42 minutes, when they were stopped. Both had met timing through global routing with no overflow. The whole block's own layouts did not finish detailed routing either (Layout). |
+| The release has routed sign-off figures unit by unit only. The statistics engine laid out alone misses setup at WC by 199.8 ps, the loop engine has not been laid out, and the correction path's stage registers outside the lane units have no layout of their own. | `make pnr TOP=<unit>`. The statistics engine's worst path runs from its port `stat_rd_index` through the window's read select and the lane-sum carry adder to its port `stat_rd_rdata`. In the block that path runs from `paddr` into the register block's PRDATA register and has +270.0 ps in `make synth`, but a unit laid out alone gives each port a third of the period for the world outside and leaves 978 ps between them (Layout). The loop engine (9,108 cells kept whole) was not laid out in this release. The whole block's own layouts did not finish detailed routing either (Layout). |
 | `make gls` does not reach the calibration side beyond its reset. | The test runs in FREEZE with zero coefficients; an accumulation of 2^12 windows is about 200,000 cycles, several hours in Icarus at this size. |
