@@ -47,6 +47,14 @@ def op(alu=None, src=None, **kw):
     PROGRAM.append(ins)
 
 
+def clamp_to_range():
+    """acc = sat(acc, lo, hi) of the loop in work"""
+    op('Less', 'RangeLow')
+    op('Load', 'RangeLow', cond='Flag')
+    op('More', 'RangeHigh')
+    op('Load', 'RangeHigh', cond='Flag')
+
+
 # Class pass and sums, from u0
 note('class shifts: OR of the magnitudes, by leading ones')
 label('class')
@@ -355,10 +363,7 @@ op('More', 'Largest')
 op(cond='Flag', dst='Largest', coef=1)
 op('Load', 'Coef')
 op('Add', 'Tmp')
-op('Less', 'RangeLow')
-op('Load', 'RangeLow', cond='Flag')
-op('More', 'RangeHigh')
-op('Load', 'RangeHigh', cond='Flag')
+clamp_to_range()
 op('Add', 'Total', write=1, dst='Total', next='Return')
 
 # Zero-sum fill over the shadow copy: two spread passes, then the settle
@@ -389,10 +394,7 @@ label('fill_lane')
 op(coef=1, shadow=1)
 op('Load', 'Coef')
 op('Sub', 'RegB', neg='Fill', cin='Fill')
-op('Less', 'RangeLow')
-op('Load', 'RangeLow', cond='Flag')
-op('More', 'RangeHigh')
-op('Load', 'RangeHigh', cond='Flag')
+clamp_to_range()
 op('Add', 'Total', dst='Total', write=1, next='Lane', target='fill_lane')
 op(next='Pass', target='fill')
 
@@ -403,10 +405,7 @@ label('settle_lane')
 op(coef=1, shadow=1)
 op('Load', 'Coef')
 op('Sub', 'Total', dst='Tmp')
-op('Less', 'RangeLow')
-op('Load', 'RangeLow', cond='Flag')
-op('More', 'RangeHigh')
-op('Load', 'RangeHigh', cond='Flag')
+clamp_to_range()
 op('Sub', 'Tmp', dst='Total', write=1, next='Lane', target='settle_lane')
 op(act='FillEnd', next='Return')
 
