@@ -154,9 +154,9 @@ module tic_loop_checker
 
   function automatic logic in_slot(input coef_kind_e kind, input logic [LoopCycleWidth-1:0] cycle);
     case (kind)
-      CoefOffset: return cycle > LoopCycleWidth'(SlotOffset) && cycle < LoopCycleWidth'(SlotGain);
-      CoefGain: return cycle > LoopCycleWidth'(SlotGain) && cycle < LoopCycleWidth'(SlotSkew);
-      default: return cycle > LoopCycleWidth'(SlotSkew) && cycle < LoopCycleWidth'(SlotMonitor);
+      CoefOffset: return after_step_read(kind, cycle) && cycle < LoopCycleWidth'(SlotGain);
+      CoefGain: return after_step_read(kind, cycle) && cycle < LoopCycleWidth'(SlotSkew);
+      default: return after_step_read(kind, cycle) && cycle < LoopCycleWidth'(SlotMonitor);
     endcase
   endfunction
 
