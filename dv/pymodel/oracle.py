@@ -18,7 +18,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests"))
 import converter as cv  # noqa: E402
 import correction as cr  # noqa: E402
 import spurs as sp  # noqa: E402
-from known import KnownError, judge, read_known_checks  # noqa: E402
+from known import KnownError, NamedChecks, judge, read_known_checks  # noqa: E402
 
 # The path's own share of the spur budget with ideal coefficients, 10 dB
 # under the requirement targets of -72 dBFS for images and -85 dBFS for
@@ -78,7 +78,7 @@ class CaseError(Exception):
 
 
 @dataclass
-class Case:
+class Case(NamedChecks):
     name: str
     kind: str                      # tone, noise or uncorrected
     signal: cv.Signal
@@ -88,23 +88,12 @@ class Case:
     checks: list = field(default_factory=list)
     figures: list = field(default_factory=list)
 
-    def check(self, name: str, label: str, passed: bool):
-        self.checks.append((name, label, bool(passed)))
-
     def figure(self, text: str):
         self.figures.append(text)
 
     @property
     def passed(self) -> bool:
         return bool(self.checks) and all(passed for _, _, passed in self.checks)
-
-    @property
-    def failed_names(self) -> set:
-        return {name for name, _, passed in self.checks if not passed}
-
-    @property
-    def made(self) -> set:
-        return {name for name, _, _ in self.checks}
 
 
 # Devices

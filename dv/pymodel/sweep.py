@@ -19,7 +19,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests"))
 import converter as cv  # noqa: E402
 import correction as cr  # noqa: E402
 import spurs as sp  # noqa: E402
-from known import KnownError, judge, read_known_checks  # noqa: E402
+from known import KnownError, NamedChecks, judge, read_known_checks  # noqa: E402
 
 # Performance limits of the calibration algorithm after 40 updates at W = 12
 IMAGE_TARGET_DBFS = -72.0
@@ -252,7 +252,7 @@ def rms_db(values) -> float:
 
 
 @dataclass
-class Case:
+class Case(NamedChecks):
     spec: Spec
     seed: int
     work: Path
@@ -277,20 +277,9 @@ class Case:
     def path(self, suffix: str) -> Path:
         return self.work / f"{self.spec.name}.{self.seed}.{suffix}"
 
-    def check(self, name: str, label: str, passed: bool):
-        self.checks.append((name, label, bool(passed)))
-
     @property
     def failed(self) -> list:
         return [label for _, label, passed in self.checks if not passed]
-
-    @property
-    def failed_names(self) -> set:
-        return {name for name, _, passed in self.checks if not passed}
-
-    @property
-    def made(self) -> set:
-        return {name for name, _, _ in self.checks}
 
 
 def build_signal(case: Case):

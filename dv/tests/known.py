@@ -46,6 +46,21 @@ def read_known_checks(path: Path, kind: str, checks) -> dict:
     return known
 
 
+class NamedChecks:
+    """Checks of a case as (name, label, passed), for a class with a `checks` list"""
+
+    def check(self, name: str, label: str, passed: bool):
+        self.checks.append((name, label, bool(passed)))
+
+    @property
+    def failed_names(self) -> set:
+        return {name for name, _, passed in self.checks if not passed}
+
+    @property
+    def made(self) -> set:
+        return {name for name, _, _ in self.checks}
+
+
 def judge(failed: set, made: set, listed) -> tuple:
     """Verdict and note of a case from the names of its failed and made checks
     and its known-issues entry, None when it is not listed."""
